@@ -1,0 +1,947 @@
+Quezon-DMC interface specification
+==================================
+
+Quezon-DMC is a DDR5 memory controller for x8 registered DIMMs. You connect an
+AXI4 host port, an APB register port and one DFI-style command-level PHY
+interface per 40-bit subchannel. Each subchannel carries 32 data bits and 8
+check bits per beat, from five x8 devices per rank. Host requests are split
+into 64-byte lines, mapped to a subchannel, rank, bank group, bank, row and
+column, queued, scheduled under the programmed DRAM timings and checked by a
+(40,32) SECDED code on the way back.
+
+This document specifies what you see at the ports and registers. It is the
+reference for the testbench and the reference model. Where a rule is marked
+*not built*, the current RTL does not implement it yet and the known-issues
+list of the README says so. The rule is still part of the specification.
+
+Builds
+------
+
+One top-level module, ``qz_dmc``, carries both builds as parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large build
+     - Small build
+     - Meaning
+   * - ``NUM_SUBCH``
+     - 2
+     - 1
+     - Subchannels, each with its own PHY interface
+   * - ``NUM_RANKS``
+     - 2
+     - 1
+     - Ranks per subchannel
+   * - ``AXI_DATA_W``
+     - 512
+     - 256
+     - AXI data width in bits
+   * - ``AXI_ID_W``
+     - 6
+     - 6
+     - AXI ID width in bits
+   * - Capacity
+     - 32 GiB
+     - 8 GiB
+     - Addressable data, 8 GiB per rank and subchannel
+   * - Peak data rate
+     - 20.48 GB/s
+     - 10.24 GB/s
+     - One 64-byte line per two cycles per subchannel
+
+No other combination of parameter values is supported. The AXI address is 40
+bits wide in both builds.
+
+There is one clock, ``i_clk`` (320 MHz in the reference flow). The DRAM command
+clock runs at four times that rate (1280 MHz, DDR5-2560), so a controller cycle
+holds four command phases and eight data beats per subchannel. A BL16 burst
+occupies the data bus of its subchannel for two cycles.
+
+Ports
+-----
+
+Every port is sampled or driven on the rising edge of ``i_clk``. Ports marked
+*per subchannel* are packed arrays with ``NUM_SUBCH`` elements, element ``s``
+belonging to subchannel ``s``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset of the whole block, APB included
+   * - ``i_axi_aw*``
+     - in
+     - AXI4
+     - ``awvalid``, ``awid``, ``awaddr``, ``awlen[7:0]``, ``awsize[2:0]``,
+       ``awburst[1:0]``, ``awlock``, ``awcache[3:0]``, ``awprot[2:0]``,
+       ``awqos[3:0]``, ``awuser[0:0]``
+   * - ``o_axi_awready``
+     - out
+     - 1
+     -
+   * - ``i_axi_w*``
+     - in
+     - AXI4
+     - ``wvalid``, ``wdata``, ``wstrb``, ``wlast``
+   * - ``o_axi_wready``
+     - out
+     - 1
+     -
+   * - ``o_axi_b*``
+     - out
+     - AXI4
+     - ``bvalid``, ``bid``, ``bresp[1:0]``
+   * - ``i_axi_bready``
+     - in
+     - 1
+     -
+   * - ``i_axi_ar*``
+     - in
+     - AXI4
+     - ``arvalid``, ``arid``, ``araddr``, ``arlen``, ``arsize``,
+       ``arburst``, ``arlock``, ``arcache``, ``arprot``, ``arqos``
+   * - ``o_axi_arready``
+     - out
+     - 1
+     -
+   * - ``o_axi_r*``
+     - out
+     - AXI4
+     - ``rvalid``, ``rid``, ``rdata``, ``rresp[1:0]``, ``rlast``,
+       ``ruser[0:0]``
+   * - ``i_axi_rready``
+     - in
+     - 1
+     -
+   * - ``i_apb_psel``, ``i_apb_penable``, ``i_apb_pwrite``
+     - in
+     - 1 each
+     - APB control
+   * - ``i_apb_paddr``
+     - in
+     - 12
+     - Byte address, bits [1:0] ignored
+   * - ``i_apb_pwdata``
+     - in
+     - 32
+     -
+   * - ``o_apb_pready``, ``o_apb_pslverr``
+     - out
+     - 1 each
+     -
+   * - ``o_apb_prdata``
+     - out
+     - 32
+     -
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, ``INT_STATUS & INT_ENABLE`` not zero
+   * - ``i_adr_req``
+     - in
+     - 1
+     - Asynchronous ADR request, synchronized inside
+   * - ``o_adr_done``
+     - out
+     - 1
+     - Every accepted write is in DRAM and every rank is in self-refresh
+   * - ``i_phy_init_done``
+     - in
+     - 1
+     - The PHY has initialized the DRAM (or found it in self-refresh)
+   * - ``o_phy_row_valid``
+     - out
+     - 1 per subchannel
+     - A row command is placed in phase 0 of this cycle
+   * - ``o_phy_row_cmd``
+     - out
+     - 4 per subchannel
+     - Row command code, see `Row commands`_
+   * - ``o_phy_row_rank``, ``o_phy_row_bg``, ``o_phy_row_bank``, ``o_phy_row_row``
+     - out
+     - 1, 3, 2, 16 per subchannel
+     - Row command fields
+   * - ``o_phy_col_valid``
+     - out
+     - 1 per subchannel
+     - A column command is placed in phase 2 of this cycle
+   * - ``o_phy_col_wr``
+     - out
+     - 1 per subchannel
+     - 1 for WR, 0 for RD
+   * - ``o_phy_col_ap``
+     - out
+     - 1 per subchannel
+     - Auto-precharge
+   * - ``o_phy_col_rank``, ``o_phy_col_bg``, ``o_phy_col_bank``, ``o_phy_col_col``
+     - out
+     - 1, 3, 2, 6 per subchannel
+     - Column command fields. ``col`` is the burst column, device column
+       address bits [9:4].
+   * - ``o_phy_wrdata_valid``
+     - out
+     - 1 per subchannel
+     - Write data valid
+   * - ``o_phy_wrdata``
+     - out
+     - 320 per subchannel
+     - Eight 40-bit beats
+   * - ``i_phy_rddata_valid``
+     - in
+     - 1 per subchannel
+     - Read data valid
+   * - ``i_phy_rddata``
+     - in
+     - 320 per subchannel
+     - Eight 40-bit beats
+
+In the small build the rank fields are always 0.
+
+Reset, enable and start-up
+--------------------------
+
+``i_rst_n`` resets the whole block, registers included. There is no second
+clock or reset domain. The only asynchronous input, ``i_adr_req``, passes a
+two-flop synchronizer, so it takes effect two or three cycles after it
+changes.
+
+While ``i_rst_n`` is low, ``o_axi_awready``, ``o_axi_wready``,
+``o_axi_arready``, ``o_axi_bvalid``, ``o_axi_rvalid``, ``o_apb_pready``,
+``o_phy_row_valid``, ``o_phy_col_valid``, ``o_phy_wrdata_valid`` and
+``o_adr_done`` are low. APB accepts accesses from the first cycle after reset
+ends. The AXI readies stay low until the controller runs.
+
+You start the controller as follows:
+
+1. Program the timing and configuration registers while ``CTRL.ENABLE`` is 0.
+2. Write ``CTRL`` with ``ENABLE`` set and ``START_MODE`` chosen.
+3. The controller waits for ``i_phy_init_done``.
+4. In the initialize mode (``START_MODE`` 0) the PHY has initialized the DRAM
+   and every bank is closed. The controller runs at once.
+5. In the resume mode (``START_MODE`` 1) the ranks are in self-refresh from an
+   earlier ADR. The controller issues SRX to each rank, waits ``T_XS`` and then
+   runs. This is how you read back the journal after a power loss.
+6. ``STATUS.RUNNING`` is set and the AXI readies may rise.
+
+An access can be presented in the first cycle after ``STATUS.RUNNING`` is set
+and is served normally.
+
+Read data that arrives on ``i_phy_rddata_valid`` while no read is outstanding
+is dropped. This removes data of reads that were in flight when a reset came.
+
+Clearing ``CTRL.ENABLE`` stops the acceptance of new AXI requests (the readies
+fall in the next cycle). Requests already accepted complete, and refresh
+continues with the programmed timings. ``STATUS.IDLE`` tells you when nothing
+is left in flight. The timing registers can then be rewritten.
+
+A reset in mid-traffic loses every queued request and every response not yet
+handed over. The DRAM keeps its contents but must be initialized by the PHY,
+or be in self-refresh, before the next enable.
+
+AXI behaviour
+-------------
+
+Write channel
+~~~~~~~~~~~~~
+
+AW and W are taken in order. Every burst type (INCR, WRAP and FIXED) and every
+transfer size up to the data width is supported, with any ``awlen`` that AXI4
+allows for the type. A narrow beat uses the byte lanes that its address
+selects. Bytes whose ``wstrb`` bit is 0 are not written.
+
+Beats that fall in one 64-byte line are combined into one line write with a
+64-bit byte strobe, and the lines of a write enter the write queue of their
+subchannel in AW order. Within one burst a later beat wins over an earlier beat
+in the same byte (this matters for FIXED bursts). The large build accepts one
+W beat, so one line, per cycle.
+
+B responses are returned in AW order, which is stricter than per-ID order. A B
+is sent once every line of its write has entered a write queue. From that
+cycle on, every read accepted by ``o_axi_arready`` returns the written data or
+newer data.
+
+A write whose first byte address, or any line of which, is at or above the
+capacity (``CAPACITY`` register) gets ``BRESP`` DECERR and writes nothing. Its
+W beats are still consumed. Exclusive writes (``awlock`` set) are treated as
+normal writes and answered OKAY. ``awcache``, ``awprot`` and ``awqos`` are
+ignored.
+
+Persistent window and fences
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line is persistent when ``PERSIST_BASE <= addr[39:12] < PERSIST_LIMIT``. A
+write is persistent when any of its lines is. Every accepted write, persistent
+or not, is drained to DRAM by an ADR, so the window does not change which data
+survives. Persistent writes are counted in ``PERSIST_COUNT``.
+
+An AW with ``awuser[0]`` set is a fence. Its W beats (``awlen + 1`` of them)
+are consumed and discarded and nothing is written. Its B (OKAY) is sent once
+every persistent write accepted before it has entered a write queue. Because
+lines enter the queues in AW order, this happens when the fence reaches the
+head of the write path, and the fence B keeps its place in the AW order of B
+responses.
+
+Read channel
+~~~~~~~~~~~~
+
+Each AR burst is split into line requests, one per cycle. R data of one ID is
+returned in AR order. Bursts of different IDs may interleave, but only at line
+boundaries: the beats of one line are never interleaved with another line's.
+A read whose first byte address, or any line of which, is at or above the
+capacity returns DECERR on every beat with zero data. Exclusive reads are
+answered OKAY. In the small build a line is two R beats.
+
+A line whose data is uncorrectable, or stored poisoned, is returned with
+``RRESP`` SLVERR and ``ruser[0]`` set on every beat that it serves. Its data is
+undefined. Every other beat has ``ruser[0]`` clear.
+
+The large build returns one line per cycle to a single ID reading sequential
+lines, as long as ``i_axi_rready`` is high.
+
+Ordering where requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Read accepted after the B of a write to the same bytes
+     - The read returns that write's data or newer data
+   * - Read accepted before the B of a write to the same bytes
+     - Order is free. The read returns the old or the new line, never a mix
+       within a byte
+   * - Two writes to one line, the second accepted after the first's AW
+     - The second write's bytes win where both wrote
+   * - Two reads of one ID
+     - R in AR order
+   * - Reads of different IDs
+     - Order is free between IDs, at line granularity
+   * - Write after a fence
+     - Order between the fence B and later writes follows AW order
+   * - Partial write and a read of the same line
+     - The read waits until the write's line is complete (old bytes filled by
+       its RMW read) and is answered from the write queue
+   * - Read and a write entry whose WR has issued
+     - The read is answered from the write-queue entry until the entry is
+       freed, and from DRAM after that. Both give the written data
+   * - Host write to a line with a scrub entry
+     - The host bytes are merged into the entry and win. *Scrub not built*
+   * - Host access to a line under isolation
+     - The access waits until the isolation has restored the line. *Not built*
+
+Address map
+-----------
+
+A 64-byte line is the unit of every request below the front end. The line
+address ``L = addr >> 6`` is split from its least significant bit up:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Large build bits of L
+     - Small build bits of L
+   * - Subchannel
+     - [0]
+     - none
+   * - Bank group
+     - [3:1]
+     - [2:0]
+   * - Bank
+     - [5:4]
+     - [4:3]
+   * - Burst column
+     - [11:6]
+     - [10:5]
+   * - Rank
+     - [12]
+     - none
+   * - Row
+     - [28:13]
+     - [26:11]
+
+With ``MAP.BG_HASH`` set, the bank group sent to the DRAM is the field above
+XORed with row bits [2:0]. The map stays one-to-one. Consecutive lines
+alternate subchannels and then walk the bank groups and banks, so a sequential
+stream keeps many banks open on one row.
+
+Beat and device layout
+----------------------
+
+A beat is 40 bits: bits [31:0] are data and bits [39:32] are check bits.
+Device ``d`` (0 to 4) carries beat bits ``[8d+7:8d]``, so device 4 carries the
+check bits. A line has 16 beats, and beat ``k`` carries line data bits
+``[32k+31:32k]``, which are AXI bytes ``4k`` to ``4k+3`` of the line. On the
+PHY data buses, beat ``j`` of a cycle is in bits ``[40j+39:40j]``. The first
+cycle of a burst carries beats 0 to 7 and the second carries beats 8 to 15.
+Phase ``p`` of a cycle carries beats ``2p`` and ``2p+1``.
+
+PHY interface
+-------------
+
+Row commands
+~~~~~~~~~~~~
+
+At most one row command per subchannel per cycle, placed in phase 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Command
+     - Fields used
+   * - 1
+     - ACT
+     - rank, bg, bank, row
+   * - 2
+     - PRE
+     - rank, bg, bank
+   * - 3
+     - PREsb, precharge bank ``bank`` in every bank group
+     - rank, bank
+   * - 4
+     - PREab, precharge every bank
+     - rank
+   * - 5
+     - REFab
+     - rank
+   * - 6
+     - REFsb, refresh bank ``bank`` in every bank group
+     - rank, bank
+   * - 7
+     - SRE, self-refresh entry
+     - rank
+   * - 8
+     - SRX, self-refresh exit
+     - rank
+   * - 9
+     - PDE, power-down entry
+     - rank
+   * - 10
+     - PDX, power-down exit
+     - rank
+
+Code 0 is never driven while ``o_phy_row_valid`` is high. Unused fields are
+undefined.
+
+Column commands
+~~~~~~~~~~~~~~~
+
+At most one column command (RD or WR, BL16) per subchannel per cycle, placed
+in phase 2. With ``o_phy_col_ap`` set the bank is precharged automatically at
+the earliest legal point.
+
+Write data
+~~~~~~~~~~
+
+For a WR on the column port in cycle ``W``, ``o_phy_wrdata_valid`` is high in
+cycles ``W + T_WL`` and ``W + T_WL + 1``, carrying beats 0 to 7 and 8 to 15.
+The PHY aligns the data to the DRAM write latency. ``T_WL`` must be at least
+4.
+
+Read data
+~~~~~~~~~
+
+The PHY returns the data of every RD in command order, as two consecutive
+cycles of ``i_phy_rddata_valid`` (beats 0 to 7, then 8 to 15), after a latency
+that the controller does not need to know. The PHY must not return data for a
+RD earlier than the cycle after the RD. The controller can keep 32 RDs per
+subchannel outstanding at the PHY.
+
+Timing registers
+----------------
+
+Every DRAM timing is a register in controller cycles. A register value ``N``
+means that the later command may be placed no earlier than ``N`` cycles after
+the cycle of the earlier one. The device model checks the same constraints in
+DRAM clocks from the phase positions (row commands at phase 0, column commands
+at phase 2).
+
+To turn a JEDEC minimum of ``n`` DRAM clocks (``nCK``, with ``tCK`` = 0.78125
+ns and each nanosecond value rounded up to whole clocks) into a register value:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Earlier command
+     - Later command
+     - Register value
+   * - row
+     - row
+     - ``ceil(n / 4)``
+   * - column
+     - column
+     - ``ceil(n / 4)``
+   * - row
+     - column
+     - ``ceil((n - 2) / 4)``, at least 0
+   * - column
+     - row
+     - ``ceil((n + 2) / 4)``
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Earlier to later command
+     - JEDEC minimum in nCK
+     - Reset value
+   * - ``T_RCD``
+     - ACT to RD or WR, same bank
+     - tRCD 16 ns, 21
+     - 5
+   * - ``T_RP``
+     - PRE, PREsb or PREab to ACT or REF of a bank it closed
+     - tRP 16 ns, 21
+     - 6
+   * - ``T_RAS``
+     - ACT to PRE, same bank
+     - tRAS 32 ns, 41
+     - 11
+   * - ``T_RC``
+     - ACT to ACT, same bank
+     - tRC 48 ns, 62
+     - 16
+   * - ``T_RTP``
+     - RD to PRE, same bank
+     - tRTP 12
+     - 4
+   * - ``T_WR``
+     - WR to PRE, same bank
+     - CWL + 8 + tWR (30 ns) = 20 + 8 + 39 = 67
+     - 18
+   * - ``T_RRD_S``
+     - ACT to ACT, same rank, other bank group
+     - tRRD_S 8
+     - 2
+   * - ``T_RRD_L``
+     - ACT to ACT, same rank, same bank group
+     - tRRD_L 8
+     - 2
+   * - ``T_FAW``
+     - fifth ACT after four ACTs of one rank
+     - tFAW 32
+     - 8
+   * - ``T_CCD_S``
+     - RD to RD or WR to WR, same rank, other bank group
+     - tCCD_S 8
+     - 2
+   * - ``T_CCD_L``
+     - RD to RD, same rank, same bank group
+     - tCCD_L 8
+     - 2
+   * - ``T_CCD_L_WR``
+     - WR to WR, same rank, same bank group
+     - tCCD_L_WR 32
+     - 8
+   * - ``T_WTR_S``
+     - WR to RD, same rank, other bank group
+     - CWL + 8 + tWTR_S (4) = 32
+     - 8
+   * - ``T_WTR_L``
+     - WR to RD, same rank, same bank group
+     - CWL + 8 + tWTR_L (16) = 44
+     - 11
+   * - ``T_RTW``
+     - RD to WR, any rank
+     - CL - CWL + 8 + 2 = 12
+     - 3
+   * - ``T_RTRS``
+     - RD to RD, WR to WR or WR to RD, other rank
+     - 8 + tRTRS (2) = 10
+     - 3
+   * - ``T_RFC``
+     - REFab to ACT or REF, same rank
+     - tRFC1 295 ns, 378
+     - 95
+   * - ``T_RFCSB``
+     - REFsb to ACT of a refreshed bank
+     - tRFCsb 130 ns, 167
+     - 42
+   * - ``T_REFSBRD``
+     - REFsb to ACT of another bank, or to another REFsb, same rank
+     - tREFSBRD 30 ns, 39
+     - 10
+   * - ``T_XP``
+     - PDX to any command, same rank
+     - tXP 7.5 ns, 10
+     - 3
+   * - ``T_XS``
+     - SRX to any command, same rank
+     - tXS 305 ns, 391
+     - 98
+   * - ``T_CKSRE``
+     - SRE to SRX, same rank
+     - 20
+     - 5
+   * - ``T_CPDED``
+     - PDE to PDX, same rank
+     - 8
+     - 2
+   * - ``T_WL``
+     - WR to first write-data cycle
+     - CWL 20
+     - 5
+   * - ``T_REFI``
+     - average refresh interval
+     - tREFI 3.9 us
+     - 1248
+
+The reset values are the reference timing set: JEDEC DDR5 16 Gb x8 values at
+the 1280 MHz command clock, with CL 22 and CWL 20, converted by the rule above.
+The testbench publishes and uses this set.
+
+Auto-precharge acts as a PRE placed at the earliest cycle that ``T_RTP`` (after
+RD) or ``T_WR`` (after WR) and ``T_RAS`` allow, and ``T_RP`` counts from there.
+
+Scheduling
+----------
+
+Each subchannel issues at most one row command and one column command per
+cycle. The scheduler is FR-FCFS. Among requests of the current direction, the
+oldest row hit whose timing allows a column command wins the column slot, and
+the oldest request whose bank needs a row command wins the row slot. A bank
+with pending hits to its open row is not precharged unless a request to it has
+waited longer than ``STARVE_CAP`` cycles. A column command carries
+auto-precharge when no other queued request hits its row.
+
+The direction switches to writes when the write queue holds ``WM_HIGH`` entries,
+when no reads are waiting for DRAM, or when a write has waited longer than
+``WRITE_AGE_CAP`` cycles. It switches back when the write queue falls to
+``WM_LOW`` entries or when a read has waited longer than ``STARVE_CAP`` cycles.
+The read of a partial write (its RMW read) is eligible in both directions and
+is served first when a host read waits on that write.
+
+The other requesters share the command slots in a fixed priority: a forced
+refresh, then ADR drain work, row-hammer mitigation, ECC recovery, host
+requests, scrub and power-down.
+
+Refresh
+-------
+
+Each rank counts ``T_REFI`` and keeps a refresh debt. Refresh is postponed while
+the rank is busy, up to ``REF.POSTPONE`` intervals, pulled in by up to
+``REF.PULLIN`` intervals while the rank is idle, and forced when the debt
+reaches the postponement limit. The debt never exceeds ``REF.POSTPONE + 1``.
+
+With ``REF.SAMEBANK`` clear, a refresh is a REFab after every bank of the rank
+is precharged. With ``REF.SAMEBANK`` set, a refresh interval is served by four
+REFsb commands, to bank index 0, 1, 2 and 3 in turn, each after a PREsb of that
+bank index (or with the bank index already closed). A forced refresh reserves
+its banks (the rank for REFab, the bank index for REFsb), and no requester
+below it activates a reserved bank until the REF has issued.
+
+ECC
+---
+
+Code
+~~~~
+
+Every beat is a (40,32) Hsiao SECDED codeword. The parity-check matrix ``H``
+(8 x 40) is given in the ECC package (``qz_ecc_pkg``) and is produced by its
+generator. Its check-bit columns form the identity, its data columns are
+distinct and of odd weight, each device's eight columns form an invertible 8 x
+8 matrix over GF(2), and the code has minimum distance 4. ``make test`` proves
+both properties.
+
+The syndrome of a beat is ``s = H r`` for the received beat ``r``.
+
+Normal decoding
+~~~~~~~~~~~~~~~
+
+In a rank without a marked device a beat is clean when ``s`` is 0, has a
+single-bit error when ``s`` equals a column of ``H`` (that bit is flipped), and
+is uncorrectable otherwise. The line verdict is taken over its 16 beats:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Condition
+   * - clean
+     - Every syndrome is 0
+   * - corrected
+     - Exactly one beat had a single-bit error and no beat is uncorrectable
+   * - uncorrectable
+     - Any beat is uncorrectable, or more than one beat had a single-bit error
+
+Erasure decoding
+~~~~~~~~~~~~~~~~
+
+When device ``m`` of a rank is marked (``DEV_MARK``), every read of that rank is
+decoded as an erasure of device ``m``. A beat with ``s`` = 0 is clean. Otherwise
+the error in device ``m``'s byte is ``inverse(H_m) s``, where ``H_m`` is device
+``m``'s block, and it is corrected. The line is corrected when any beat was.
+A degraded rank has no detection left for a second fault. The decode mode is
+chosen when the data returns, so reads in flight when a device is marked are
+decoded with the new mark.
+
+Stored poison
+~~~~~~~~~~~~~
+
+A poisoned line is stored as the ordinary encoding of a fixed 512-bit signature
+whose beat ``k`` data word is ``(0x9E3779B9 * (k + 1)) mod 2^32``. After normal
+or erasure decoding, a line whose data equals the signature is returned as
+poison. The signature is a valid codeword, so a poisoned line stays poisoned
+when a device of its rank fails and is marked later. A host write of exactly
+the signature reads back as poison. A full-line write replaces a poisoned line.
+
+Retry and poison
+~~~~~~~~~~~~~~~~
+
+A host read whose line is uncorrectable is read once more. If the second read
+is also uncorrectable, the line is returned with poison. A partial write whose
+old line is uncorrectable after its retry is merged over the best-effort old
+bytes and stored poisoned, so acknowledged bytes are never silently replaced
+by stale data.
+
+Until the recovery engine is built, a corrected line is released at once.
+*Provisional corrections, isolation and marking are not built.*
+
+Provisional corrections, isolation and marking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+*Not built.* A corrected line in a rank without a marked device is
+provisional, because a multi-bit error inside one device can alias to the
+single-bit syndrome of another device. Its data is not released until the line
+has been verified by the isolation test, and the read is then issued again. An
+uncorrectable line whose retry is also uncorrectable returns poison, and the
+line is then isolated.
+
+Isolation of line ``L`` runs in this order:
+
+1. Block every new access to ``L`` and wait until every write to ``L`` that
+   has issued has completed, so that no older data can overwrite a newer
+   acknowledged write.
+2. Read ``L`` again. The verdict, the saved raw line and any corrected line
+   are taken only from this read.
+3. Write and read back raw all-zeros and all-ones patterns with ECC bypassed,
+   and compare each device.
+4. If exactly one device fails at more than the one bit that was corrected,
+   mark that device for the rank. If the pattern test fails only at the bit
+   that was corrected, log a hard single-bit fault and do not mark.
+5. Write back the saved raw line, or the corrected line for a verified
+   transient or hard single-bit fault, and release the block.
+
+One isolation runs at a time per subchannel. A read whose retry fails, or
+whose line is provisional, while an isolation runs waits for that isolation
+to end and then reads again.
+
+Row-hammer tracker
+------------------
+
+*Not built.* Every ACT of a subchannel, mitigation ACTs included, is counted in
+a count-min table of ``D`` hashes by ``W`` counters per bank, one table per
+rank and hash. Each counter word holds the current and the previous window's
+count with an epoch tag, and the estimate of a row is the minimum over the
+hashes of the sum of both counts. ``RH_WINDOW`` must be at least tREFW.
+
+A per-rank recent-aggressor table of 16 entries keeps the exact count of each
+row that has triggered. The ACT that brings the estimate, or the exact count,
+to ``RH_THRESHOLD`` triggers a neighbor refresh: the row is mapped through the
+remap table (``RH_REMAP``), the physical neighbors at plus and minus one and
+two are activated and precharged, and the bank is held against other ACTs
+until the four are done. When the table overflows, the evicted row's bank is
+held and every row of that bank is refreshed once by ACT and PRE without
+triggering, and then the bank's counters and table entries are cleared. This
+stops a chain of evictions in which every refresh triggers the next.
+
+ADR and power-down
+------------------
+
+*Not built.* When ``i_adr_req`` rises, the AXI readies fall. Lines already
+complete in the front end enter the write queues. The controller drains every
+write (with its RMW read), runs forced refreshes and every pending or newly
+triggered neighbor refresh, holds queued host reads, precharges every bank,
+puts every rank into self-refresh and raises ``o_adr_done``. A running
+isolation finishes in drain mode, and an RMW read that still fails is then
+repeated with erasure decoding. Scrub entries that hold no host bytes are
+discarded. When ``i_adr_req`` falls, the ranks leave self-refresh and normal
+operation resumes, held reads included.
+
+A rank idle for ``PD_IDLE`` cycles (0 disables it) enters power-down and
+leaves it for the next request or refresh.
+
+Registers
+---------
+
+Registers are 32 bits wide at 12-bit byte addresses. ``o_apb_pready`` is high
+in every access phase, so every access takes two cycles. An access to an
+address not listed reads 0 and gets ``PSLVERR``. A write to a register marked
+*locked* while ``CTRL.ENABLE`` is 1 gets ``PSLVERR`` and changes nothing.
+Reserved bits read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x515A0001
+     - Block identifier and version
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - build
+     - [3:0] subchannels, [7:4] ranks per subchannel, [15:8] AXI data width in
+       bytes, [23:16] AXI ID width
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``, [1] ``START_MODE`` (0 initialize, 1 resume, sampled when
+       ``ENABLE`` rises)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``RUNNING``, [1] ``INIT_DONE``, [2] ``IDLE``, [3] ``ADR_ACTIVE``,
+       [4] ``ADR_DONE``, [11:8] ``DEGRADED`` (bit ``2s + r``)
+   * - 0x010
+     - ``MAP``
+     - RW, locked
+     - 0
+     - [0] ``BG_HASH``
+   * - 0x014
+     - ``CAPACITY``
+     - RW, locked
+     - build maximum
+     - [19:0] capacity in MiB (32768 large, 8192 small). Larger values act as
+       the maximum.
+   * - 0x018
+     - ``PERSIST_BASE``
+     - RW, locked
+     - 0
+     - [27:0] first 4 KiB page of the persistent window
+   * - 0x01C
+     - ``PERSIST_LIMIT``
+     - RW, locked
+     - 0
+     - [27:0] first 4 KiB page after the window
+   * - 0x020
+     - ``REF``
+     - RW, locked
+     - 0x00000440
+     - [0] ``SAMEBANK``, [7:4] ``POSTPONE``, [11:8] ``PULLIN``
+   * - 0x024
+     - ``SCHED_WM``
+     - RW, locked
+     - 0x00001030
+     - [6:0] ``WM_HIGH``, [14:8] ``WM_LOW``
+   * - 0x028
+     - ``SCHED_CAP``
+     - RW, locked
+     - 0x04000100
+     - [15:0] ``STARVE_CAP``, [31:16] ``WRITE_AGE_CAP``
+   * - 0x02C
+     - ``PD_IDLE``
+     - RW, locked
+     - 0
+     - [15:0] idle cycles before power-down, 0 disables
+   * - 0x030
+     - ``SCRUB_INTERVAL``
+     - RW, locked
+     - 0
+     - Cycles between patrol-scrub reads, 0 disables
+   * - 0x034
+     - ``RH_THRESHOLD``
+     - RW, locked
+     - 4096
+     - [15:0] activations between neighbor refreshes
+   * - 0x038
+     - ``RH_WINDOW``
+     - RW, locked
+     - 0x009C4000
+     - Counter reset window in cycles (32 ms at 320 MHz)
+   * - 0x03C
+     - ``PERSIST_COUNT``
+     - RO
+     - 0
+     - Persistent line writes accepted, wraps
+   * - 0x040 to 0x0A0
+     - ``T_*``
+     - RW, locked
+     - see `Timing registers`_
+     - In this order: ``T_RCD``, ``T_RP``, ``T_RAS``, ``T_RC``, ``T_RTP``,
+       ``T_WR``, ``T_RRD_S``, ``T_RRD_L``, ``T_FAW``, ``T_CCD_S``, ``T_CCD_L``,
+       ``T_CCD_L_WR``, ``T_WTR_S``, ``T_WTR_L``, ``T_RTW``, ``T_RTRS``,
+       ``T_RFC``, ``T_RFCSB``, ``T_REFSBRD``, ``T_XP``, ``T_XS``, ``T_CKSRE``,
+       ``T_CPDED``, ``T_WL`` in [7:0], then ``T_REFI`` in [15:0] at 0x0A0
+   * - 0x0C0
+     - ``DEV_MARK``
+     - RW
+     - 0
+     - Byte ``2s + r``: [3] valid, [2:0] marked device of subchannel ``s``,
+       rank ``r``
+   * - 0x0C4
+     - ``INT_STATUS``
+     - RW1C
+     - 0
+     - [0] ``CE`` corrected line, [1] ``UE`` poison returned or stored, [2]
+       ``DEGRADED`` device marked, [3] ``LOG_OVERFLOW``, [4] ``ADR_DONE``
+   * - 0x0C8
+     - ``INT_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``INT_STATUS``
+   * - 0x0D0
+     - ``LOG_STATUS``
+     - RO
+     - 0
+     - [4:0] records held (up to 16), [23:16] records lost to overflow,
+       saturating
+   * - 0x0D4
+     - ``LOG_POP``
+     - WO
+     -
+     - Any write removes the oldest record
+   * - 0x0D8
+     - ``LOG_DATA0``
+     - RO
+     - 0
+     - Oldest record: [2:0] type (1 corrected, 2 uncorrectable, 3 poison
+       read, 4 stored poison, 5 stray read data), [3] subchannel, [4] rank,
+       [7:5] device, [11:8] beat, [19:12] syndrome
+   * - 0x0DC
+     - ``LOG_DATA1``
+     - RO
+     - 0
+     - Oldest record: [15:0] row, [18:16] bank group, [20:19] bank, [26:21]
+       burst column
+   * - 0x0E0 to 0x0EC
+     - ``CE_COUNT``
+     - RO
+     - 0
+     - Corrected lines of subchannel ``s``, rank ``r`` at 0x0E0 + 4 (2s + r),
+       saturating
+   * - 0x0F0 to 0x0FC
+     - ``UE_COUNT``
+     - RO
+     - 0
+     - Uncorrectable lines, same layout
+   * - 0x100 to 0x17C
+     - ``RH_REMAP``
+     - RW, locked
+     - 0
+     - 16 entries of two words: [31] valid and [15:0] logical row at 0x100 +
+       8i, [15:0] physical row at 0x104 + 8i
+
+The C header ``include/qz_dmc_regs.h`` gives the same map.
