@@ -244,6 +244,38 @@ package qz_pkg;
     logic [AXI_ADDR_W-13:0]     persist_limit;
   } map_cfg_t;
 
+  // Error-log record types
+  typedef enum logic [2:0] {
+    LOG_NONE        = 3'd0,
+    LOG_CORRECTED   = 3'd1,
+    LOG_UNCORR      = 3'd2,
+    LOG_POISON_READ = 3'd3,
+    LOG_POISON_SET  = 3'd4,
+    LOG_STRAY_DATA  = 3'd5
+  } log_type_e;
+
+  // Error-log record of one subchannel
+  typedef struct packed {
+    log_type_e             kind;
+    logic [RANK_W-1:0]     rank;
+    logic [DEVICE_W-1:0]   device;
+    logic [BEAT_IDX_W-1:0] beat;
+    logic [SYNDROME_W-1:0] syndrome;
+    logic [ROW_W-1:0]      row;
+    logic [BG_W-1:0]       bg;
+    logic [BANK_W-1:0]     bank;
+    logic [COL_W-1:0]      col;
+  } log_rec_t;
+
+  // Status bits gathered for the registers
+  typedef struct packed {
+    logic running;
+    logic init_done;
+    logic idle;
+    logic adr_active;
+    logic adr_done;
+  } status_t;
+
   // Start modes
   typedef enum logic {
     START_INIT   = 1'b0,
