@@ -4,15 +4,14 @@ module qz_fe_fifo #(
     parameter int WIDTH = 8,
     parameter int DEPTH = 2
 ) (
-    input  logic                       i_clk,
-    input  logic                       i_rst_n,
-    input  logic                       i_push,
-    input  logic [          WIDTH-1:0] i_data,
-    output logic                       o_full,
-    input  logic                       i_pop,
-    output logic                       o_valid,
-    output logic [          WIDTH-1:0] o_data,
-    output logic [$clog2(DEPTH+1)-1:0] o_count
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  logic             i_push,
+    input  logic [WIDTH-1:0] i_data,
+    output logic             o_full,
+    input  logic             i_pop,
+    output logic             o_valid,
+    output logic [WIDTH-1:0] o_data
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -68,7 +67,6 @@ module qz_fe_fifo #(
   assign o_full  = (count_r == DEPTH_CNT);
   assign o_valid = (count_r != '0);
   assign o_data  = mem_r[rd_ptr_r];
-  assign o_count = count_r;
 
 `ifndef SYNTHESIS
   a_no_overflow :
