@@ -171,6 +171,9 @@ def render(tables):
         "",
         "  import qz_pkg::*;",
         "",
+        "  // Each unit reads only some of the tables.",
+        "  /* verilator lint_off UNUSEDPARAM */",
+        "",
         "  // Parity-check matrix rows, syndrome bit r is the parity of beat & ECC_H_ROWS[r]",
     ]
     out += packed_array(
@@ -213,7 +216,7 @@ def render(tables):
         "[BEATS_PER_LINE-1:0][BEAT_CHECK_BITS-1:0]",
         [hex_literal(CHECK_BITS, encode(columns, word)) for word in tables["poison_words"]],
     )
-    out += ["", "endpackage", ""]
+    out += ["", "  /* verilator lint_on UNUSEDPARAM */", "", "endpackage", ""]
     return "\n".join(out)
 
 

@@ -5,6 +5,9 @@ package qz_ecc_pkg;
 
   import qz_pkg::*;
 
+  // Each unit reads only some of the tables.
+  /* verilator lint_off UNUSEDPARAM */
+
   // Parity-check matrix rows, syndrome bit r is the parity of beat & ECC_H_ROWS[r]
   localparam logic [SYNDROME_W-1:0][BEAT_BITS-1:0] ECC_H_ROWS = {
     40'h8090560eb0,  // 7
@@ -109,5 +112,7 @@ package qz_ecc_pkg;
     8'he5,  // 1
     8'hee  // 0
   };
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
