@@ -1,0 +1,422 @@
+// AXI read path
+
+module qz_axi_rd
+  import qz_pkg::*;
+#(
+    parameter int NUM_SUBCH = 2,
+    parameter int AXI_DATA_W = 512,
+    parameter int AXI_ID_W = 6,
+    localparam int SUBCH_W = (NUM_SUBCH > 1) ? $clog2(NUM_SUBCH) : 1,
+    parameter int META_W = 3 * LINE_OFFSET_W + 4,
+    localparam int LINE_ADDR_W = AXI_ADDR_W - LINE_OFFSET_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_accept,
+
+    // AR
+    input  logic                      i_axi_arvalid,
+    output logic                      o_axi_arready,
+    input  logic      [ AXI_ID_W-1:0] i_axi_arid,
+    input  axi_addr_t                 i_axi_araddr,
+    input  logic      [AXI_LEN_W-1:0] i_axi_arlen,
+    input  logic      [          2:0] i_axi_arsize,
+    input  logic      [          1:0] i_axi_arburst,
+
+    // R
+    output logic                  o_axi_rvalid,
+    input  logic                  i_axi_rready,
+    output logic [  AXI_ID_W-1:0] o_axi_rid,
+    output logic [AXI_DATA_W-1:0] o_axi_rdata,
+    output logic [           1:0] o_axi_rresp,
+    output logic                  o_axi_rlast,
+    output logic [           0:0] o_axi_ruser,
+
+    // Address map
+    output logic       [LINE_ADDR_W-1:0] o_map_line_addr,
+    input  logic       [    SUBCH_W-1:0] i_map_subch,
+    input  dram_addr_t                   i_map_addr,
+    input  logic                         i_map_decerr,
+
+    // Line reads to the read queues
+    output logic     [NUM_SUBCH-1:0] o_rd_valid,
+    input  logic     [NUM_SUBCH-1:0] i_rd_ready,
+    output rd_line_t [NUM_SUBCH-1:0] o_rd_line,
+
+    // Reorder buffer
+    input  logic       [NUM_SUBCH-1:0]            i_free_valid,
+    input  logic       [NUM_SUBCH-1:0][TAG_W-1:0] i_free_tag,
+    output logic                                  o_alloc_valid,
+    output logic       [  SUBCH_W-1:0]            o_alloc_subch,
+    output logic       [ AXI_ID_W-1:0]            o_alloc_id,
+    output logic       [   META_W-1:0]            o_alloc_meta,
+    output logic                                  o_err_valid,
+    output logic       [ AXI_ID_W-1:0]            o_err_id,
+    output logic       [   META_W-1:0]            o_err_meta,
+    input  logic                                  i_err_ready,
+    input  logic                                  i_line_valid,
+    input  logic       [ AXI_ID_W-1:0]            i_line_id,
+    input  logic       [   META_W-1:0]            i_line_meta,
+    input  logic                                  i_line_poison,
+    input  logic                                  i_line_decerr,
+    input  line_data_t                            i_line_data,
+    output logic                                  o_line_pop
+);
+
+  localparam int STRB_W = AXI_DATA_W / 8;
+  localparam int BUS_SIZE = $clog2(STRB_W);
+  localparam int PAGE_W = 12;
+  localparam int COUNT_W = AXI_LEN_W + 1;
+  localparam int SIZE_BYTES_W = LINE_OFFSET_W + 1;
+  localparam int BUS_BEATS = LINE_BITS / AXI_DATA_W;
+  localparam logic [2:0] BUS_SIZE_ENC = 3'(BUS_SIZE);
+  localparam logic [LINE_OFFSET_W-1:0] LINE_MASK = '1;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]  id;
+    axi_addr_t            addr;
+    logic [AXI_LEN_W-1:0] len;
+    logic [2:0]           size;
+    logic [1:0]           burst;
+  } ar_req_t;
+
+  // Beats of one line segment of a burst
+  typedef struct packed {
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic [2:0]               size;
+    logic [LINE_OFFSET_W-1:0] wrap_mask;
+    logic [LINE_OFFSET_W-1:0] beats_m1;
+    logic                     last;
+  } seg_meta_t;
+
+  if (META_W != $bits(seg_meta_t)) begin : g_meta_width_check
+    $error("META_W must equal the width of seg_meta_t");
+  end
+
+  logic                          accept;
+  logic                          ar_push;
+  logic                          ar_full;
+  logic                          ar_valid;
+  ar_req_t                       ar_in;
+  ar_req_t                       ar_head;
+  logic                          ar_pop;
+
+  logic                          first_r;
+  logic                          first_nxt;
+  logic      [       PAGE_W-1:0] addr_r;
+  logic      [       PAGE_W-1:0] addr_nxt;
+  logic      [      COUNT_W-1:0] done_r;
+  logic      [      COUNT_W-1:0] done_nxt;
+
+  logic      [              2:0] size;
+  logic      [ SIZE_BYTES_W-1:0] size_bytes;
+  logic      [       PAGE_W-1:0] size_mask;
+  logic      [       PAGE_W-1:0] seg_addr;
+  logic      [      COUNT_W-1:0] beats_done;
+  logic      [      COUNT_W-1:0] remaining;
+  logic      [       PAGE_W-1:0] aligned;
+  logic      [ SIZE_BYTES_W-1:0] line_beats;
+  logic      [       PAGE_W-1:0] container;
+  logic      [       PAGE_W-1:0] wrap_mask;
+  logic                          wrap_in_line;
+  logic      [      COUNT_W-1:0] seg_beats;
+  logic                          seg_last;
+  logic      [       PAGE_W-1:0] seg_end;
+  logic      [       PAGE_W-1:0] next_addr;
+  seg_meta_t                     seg_meta;
+  logic                          split_go;
+
+  logic                          s1_valid_r;
+  logic      [     AXI_ID_W-1:0] s1_id_r;
+  logic      [  LINE_ADDR_W-1:0] s1_line_r;
+  seg_meta_t                     s1_meta_r;
+  logic                          s1_fire;
+  logic                          s1_can_alloc;
+
+  logic      [    NUM_SUBCH-1:0] rd_valid_r;
+  logic      [    NUM_SUBCH-1:0] rd_valid_nxt;
+  rd_line_t  [    NUM_SUBCH-1:0] rd_line_r;
+
+  seg_meta_t                     line_meta;
+  logic                          beat_first_r;
+  logic      [LINE_OFFSET_W-1:0] beat_offset_r;
+  logic      [LINE_OFFSET_W-1:0] beat_count_r;
+  logic      [LINE_OFFSET_W-1:0] beat_offset;
+  logic      [LINE_OFFSET_W-1:0] beat_count;
+  logic      [LINE_OFFSET_W-1:0] beat_size_mask;
+  logic      [LINE_OFFSET_W-1:0] beat_next;
+  logic                          line_done;
+  logic                          r_fire;
+
+  // Gate readies with reset
+  assign accept = i_accept && i_rst_n;
+
+  // AR queue
+  assign o_axi_arready = accept && !ar_full;
+  assign ar_push = i_axi_arvalid && o_axi_arready;
+  assign ar_in = '{
+          id: i_axi_arid,
+          addr: i_axi_araddr,
+          len: i_axi_arlen,
+          size: i_axi_arsize,
+          burst: i_axi_arburst
+      };
+
+  qz_fe_fifo #(
+      .WIDTH($bits(ar_req_t)),
+      .DEPTH(2)
+  ) u_ar_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (ar_push),
+      .i_data (ar_in),
+      .o_full (ar_full),
+      .i_pop  (ar_pop),
+      .o_valid(ar_valid),
+      .o_data (ar_head)
+  );
+
+  // Segment address within the 4 KiB page
+  assign size = (ar_head.size > BUS_SIZE_ENC) ? BUS_SIZE_ENC : ar_head.size;
+  assign size_bytes = SIZE_BYTES_W'(1) << size;
+  assign size_mask = PAGE_W'(size_bytes) - 1'b1;
+  assign seg_addr = first_r ? ar_head.addr[PAGE_W-1:0] : addr_r;
+  assign beats_done = first_r ? '0 : done_r;
+  assign remaining = COUNT_W'(ar_head.len) + 1'b1 - beats_done;
+  assign aligned = seg_addr & ~size_mask;
+  assign container = PAGE_W'(COUNT_W'(ar_head.len) + 1'b1) << size;
+  assign wrap_mask = container - 1'b1;
+  assign wrap_in_line = (ar_head.burst == AXI_BURST_WRAP) && (container <= PAGE_W'(LINE_BYTES));
+
+  // Count the beats that stay in this line
+  assign line_beats = SIZE_BYTES_W'((LINE_MASK - aligned[LINE_OFFSET_W-1:0]) >> size) + 1'b1;
+
+  always_comb begin
+    if (ar_head.burst == AXI_BURST_FIXED) begin
+      seg_beats = COUNT_W'(1);
+    end else if (wrap_in_line || (COUNT_W'(line_beats) >= remaining)) begin
+      seg_beats = remaining;
+    end else begin
+      seg_beats = COUNT_W'(line_beats);
+    end
+  end
+
+  assign seg_last = (seg_beats == remaining);
+  assign seg_end  = aligned + (PAGE_W'(seg_beats) << size);
+
+  always_comb begin
+    case (ar_head.burst)
+      AXI_BURST_FIXED: next_addr = seg_addr;
+      AXI_BURST_WRAP:  next_addr = (seg_addr & ~wrap_mask) | (seg_end & wrap_mask);
+      default:         next_addr = seg_end;
+    endcase
+  end
+
+  assign seg_meta = '{
+          offset: seg_addr[LINE_OFFSET_W-1:0],
+          size: size,
+          wrap_mask: wrap_in_line ? wrap_mask[LINE_OFFSET_W-1:0] : LINE_MASK,
+          beats_m1: LINE_OFFSET_W'(seg_beats - 1'b1),
+          last: seg_last
+      };
+
+  // Advance the splitter
+  assign split_go = ar_valid && (!s1_valid_r || s1_fire);
+  assign ar_pop = split_go && seg_last;
+
+  always_comb begin
+    first_nxt = first_r;
+    addr_nxt  = addr_r;
+    done_nxt  = done_r;
+    if (split_go) begin
+      first_nxt = seg_last;
+      addr_nxt  = next_addr;
+      done_nxt  = beats_done + seg_beats;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_r <= 1'b1;
+    end else begin
+      first_r <= first_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    addr_r <= addr_nxt;
+    done_r <= done_nxt;
+  end
+
+  // Line request stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+    end else if (split_go) begin
+      s1_valid_r <= 1'b1;
+    end else if (s1_fire) begin
+      s1_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (split_go) begin
+      s1_id_r   <= ar_head.id;
+      s1_line_r <= {ar_head.addr[AXI_ADDR_W-1:PAGE_W], seg_addr[PAGE_W-1:LINE_OFFSET_W]};
+      s1_meta_r <= seg_meta;
+    end
+  end
+
+  assign o_map_line_addr = s1_line_r;
+
+  // Take a tag, or send a DECERR line to the reorder buffer
+  assign s1_can_alloc = i_free_valid[i_map_subch] &&
+      (!rd_valid_r[i_map_subch] || i_rd_ready[i_map_subch]);
+  assign o_alloc_valid = s1_valid_r && !i_map_decerr && s1_can_alloc;
+  assign o_alloc_subch = i_map_subch;
+  assign o_alloc_id = s1_id_r;
+  assign o_alloc_meta = s1_meta_r;
+  assign o_err_valid = s1_valid_r && i_map_decerr;
+  assign o_err_id = s1_id_r;
+  assign o_err_meta = s1_meta_r;
+  assign s1_fire = o_alloc_valid || (o_err_valid && i_err_ready);
+
+  // Line reads, one register per subchannel
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      rd_valid_nxt[s] = rd_valid_r[s] && !i_rd_ready[s];
+      if (o_alloc_valid && (i_map_subch == SUBCH_W'(s))) begin
+        rd_valid_nxt[s] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= '0;
+    end else begin
+      rd_valid_r <= rd_valid_nxt;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_rd_port
+    always_ff @(posedge i_clk) begin
+      if (o_alloc_valid && (i_map_subch == SUBCH_W'(s))) begin
+        rd_line_r[s].addr <= i_map_addr;
+        rd_line_r[s].tag  <= i_free_tag[s];
+      end
+    end
+  end
+
+  assign o_rd_valid = rd_valid_r;
+  assign o_rd_line = rd_line_r;
+
+  // R beats of the head line
+  assign line_meta = i_line_meta;
+  assign beat_offset = beat_first_r ? line_meta.offset : beat_offset_r;
+  assign beat_count = beat_first_r ? '0 : beat_count_r;
+  assign line_done = (beat_count == line_meta.beats_m1);
+  assign beat_size_mask = LINE_OFFSET_W'((SIZE_BYTES_W'(1) << line_meta.size) - 1'b1);
+  assign beat_next = (beat_offset & ~line_meta.wrap_mask) |
+      (((beat_offset & ~beat_size_mask) + beat_size_mask + 1'b1) & line_meta.wrap_mask);
+
+  assign r_fire = o_axi_rvalid && i_axi_rready;
+  assign o_line_pop = r_fire && line_done;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_first_r <= 1'b1;
+    end else if (r_fire) begin
+      beat_first_r <= line_done;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_fire) begin
+      beat_offset_r <= beat_next;
+      beat_count_r  <= beat_count + 1'b1;
+    end
+  end
+
+  assign o_axi_rvalid = i_line_valid && i_rst_n;
+  assign o_axi_rid = i_line_id;
+  assign o_axi_rlast = line_meta.last && line_done;
+  assign o_axi_ruser = i_line_poison && !i_line_decerr;
+
+  always_comb begin
+    if (i_line_decerr) begin
+      o_axi_rresp = AXI_RESP_DECERR;
+    end else if (i_line_poison) begin
+      o_axi_rresp = AXI_RESP_SLVERR;
+    end else begin
+      o_axi_rresp = AXI_RESP_OKAY;
+    end
+  end
+
+  // Put the line bytes on their natural lanes
+  if (BUS_BEATS > 1) begin : g_narrow_bus
+    localparam int PART_W = $clog2(BUS_BEATS);
+    assign o_axi_rdata = i_line_data[beat_offset[LINE_OFFSET_W-1-:PART_W]*AXI_DATA_W+:AXI_DATA_W];
+  end else begin : g_full_bus
+    assign o_axi_rdata = i_line_data;
+  end
+
+`ifndef SYNTHESIS
+  logic [31:0] ar_count_r;
+  logic [31:0] rlast_count_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_count_r <= '0;
+      rlast_count_r <= '0;
+    end else begin
+      ar_count_r <= ar_count_r + 32'(ar_push);
+      rlast_count_r <= rlast_count_r + 32'(r_fire && o_axi_rlast);
+    end
+  end
+
+  a_r_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_rvalid && !i_axi_rready |=> o_axi_rvalid && $stable(
+      o_axi_rid
+  ) && $stable(
+      o_axi_rdata
+  ) && $stable(
+      o_axi_rresp
+  ) && $stable(
+      o_axi_rlast
+  ) && $stable(
+      o_axi_ruser
+  ))
+  else $error("R changed before it was taken");
+
+  a_rlast_after_ar :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      r_fire && o_axi_rlast |-> rlast_count_r < ar_count_r)
+  else $error("more R bursts than AR requests");
+
+  a_no_accept_when_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_accept |-> !o_axi_arready)
+  else $error("AR taken while acceptance is off");
+
+  a_segment_nonempty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      split_go |-> seg_beats != '0 && seg_beats <= remaining)
+  else $error("empty or oversized line segment");
+
+  a_segment_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      split_go |-> seg_beats <= COUNT_W'(LINE_BYTES))
+  else $error("segment longer than a line");
+
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_rd_assert
+    a_rd_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_rd_valid[s] && !i_rd_ready[s] |=> o_rd_valid[s] && $stable(
+        o_rd_line[s]
+    ))
+    else $error("line read changed before it was taken");
+  end
+`endif
+
+endmodule
