@@ -1,0 +1,375 @@
+// Bank table and timing eligibility
+
+module qz_bank_timing
+  import qz_pkg::*;
+#(
+    parameter int NUM_RANKS = 2
+) (
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    // The refresh interval, write latency and power-down timings are not used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  timing_t                                          i_timing,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  row_issue_t                                       i_row_issue,
+    input  col_issue_t                                       i_col_issue,
+    input  logic                                             i_sr_load,
+    input  logic        [NUM_BANK_IDX-1:0]                   i_reserve,
+    output bank_state_t [NUM_BANK_IDX-1:0]                   o_bank_state,
+    output logic        [NUM_BANK_IDX-1:0]                   o_can_act,
+    output logic        [NUM_BANK_IDX-1:0]                   o_can_pre,
+    output logic        [NUM_BANK_IDX-1:0]                   o_can_rd,
+    output logic        [NUM_BANK_IDX-1:0]                   o_can_wr,
+    output logic        [NUM_BANK_IDX-1:0]                   o_ap_rd_ok,
+    output logic        [NUM_BANK_IDX-1:0]                   o_ap_wr_ok,
+    output logic        [   NUM_RANKS-1:0]                   o_can_preab,
+    output logic        [   NUM_RANKS-1:0]                   o_can_refab,
+    output logic        [   NUM_RANKS-1:0][BANKS_PER_BG-1:0] o_can_presb,
+    output logic        [   NUM_RANKS-1:0][BANKS_PER_BG-1:0] o_can_refsb,
+    output logic        [   NUM_RANKS-1:0]                   o_can_sre,
+    output logic        [   NUM_RANKS-1:0]                   o_can_srx,
+    output logic        [   NUM_RANKS-1:0]                   o_rank_ready,
+    output logic        [   NUM_RANKS-1:0]                   o_rank_open,
+    output logic        [   NUM_RANKS-1:0][BANKS_PER_BG-1:0] o_index_open
+);
+
+  localparam int NUM_BANKS = NUM_RANKS * BANKS_PER_RANK;
+  localparam int ACT_WAIT_W = TIMING_W + 1;
+
+  typedef logic [TIMING_W-1:0] wait_t;
+  typedef logic [ACT_WAIT_W-1:0] act_wait_t;
+
+  function automatic wait_t next_wait(input wait_t current, input logic load, input wait_t value);
+    wait_t down;
+    down = (current == '0) ? '0 : current - 1'b1;
+    return (load && (value > down)) ? value : down;
+  endfunction
+
+  function automatic act_wait_t next_act_wait(input act_wait_t current, input logic load,
+                                              input act_wait_t value);
+    act_wait_t down;
+    down = (current == '0) ? '0 : current - 1'b1;
+    return (load && (value > down)) ? value : down;
+  endfunction
+
+  function automatic wait_t minus_one(input wait_t value);
+    return (value == '0) ? '0 : value - 1'b1;
+  endfunction
+
+  // Register timings less one
+  timing_t timing_m1_r;
+
+  always_ff @(posedge i_clk) begin
+    timing_m1_r          <= '0;
+    timing_m1_r.rcd      <= minus_one(i_timing.rcd);
+    timing_m1_r.rp       <= minus_one(i_timing.rp);
+    timing_m1_r.ras      <= minus_one(i_timing.ras);
+    timing_m1_r.rc       <= minus_one(i_timing.rc);
+    timing_m1_r.rtp      <= minus_one(i_timing.rtp);
+    timing_m1_r.wr       <= minus_one(i_timing.wr);
+    timing_m1_r.rrd_s    <= minus_one(i_timing.rrd_s);
+    timing_m1_r.rrd_l    <= minus_one(i_timing.rrd_l);
+    timing_m1_r.faw      <= minus_one(i_timing.faw);
+    timing_m1_r.ccd_s    <= minus_one(i_timing.ccd_s);
+    timing_m1_r.ccd_l    <= minus_one(i_timing.ccd_l);
+    timing_m1_r.ccd_l_wr <= minus_one(i_timing.ccd_l_wr);
+    timing_m1_r.wtr_s    <= minus_one(i_timing.wtr_s);
+    timing_m1_r.wtr_l    <= minus_one(i_timing.wtr_l);
+    timing_m1_r.rtw      <= minus_one(i_timing.rtw);
+    timing_m1_r.rtrs     <= minus_one(i_timing.rtrs);
+    timing_m1_r.rfc      <= minus_one(i_timing.rfc);
+    timing_m1_r.rfcsb    <= minus_one(i_timing.rfcsb);
+    timing_m1_r.refsbrd  <= minus_one(i_timing.refsbrd);
+    timing_m1_r.xs       <= minus_one(i_timing.xs);
+    timing_m1_r.cksre    <= minus_one(i_timing.cksre);
+  end
+
+  // Rank counters
+  logic [NUM_RANKS-1:0] rank_ready;
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] rank_act_ok;
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] rank_rd_ok;
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] rank_wr_ok;
+  logic [NUM_RANKS-1:0] rank_refab_ok;
+  logic [NUM_RANKS-1:0] rank_refsb_ok;
+  logic [NUM_RANKS-1:0] rank_sre_ok;
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+    qz_rank_timing #(
+        .RANK(RANK_W'(r))
+    ) u_rank_timing (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_timing_m1(timing_m1_r),
+        .i_row_issue(i_row_issue),
+        .i_col_issue(i_col_issue),
+        .i_sr_load  (i_sr_load),
+        .o_ready    (rank_ready[r]),
+        .o_act_ok   (rank_act_ok[r]),
+        .o_rd_ok    (rank_rd_ok[r]),
+        .o_wr_ok    (rank_wr_ok[r]),
+        .o_refab_ok (rank_refab_ok[r]),
+        .o_refsb_ok (rank_refsb_ok[r]),
+        .o_sre_ok   (rank_sre_ok[r]),
+        .o_srx_ok   (o_can_srx[r])
+    );
+  end
+
+  // Per-bank state
+  logic [NUM_BANKS-1:0] open_r;
+  logic [NUM_BANKS-1:0] act_idle;
+  logic [NUM_BANKS-1:0] pre_idle;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    localparam int BANK_RANK = b / BANKS_PER_RANK;
+    localparam logic [RANK_W-1:0] RANK_FIELD = RANK_W'(BANK_RANK);
+    localparam logic [BG_W-1:0] BG_FIELD = BG_W'((b / BANKS_PER_BG) % NUM_BG);
+    localparam logic [BANK_W-1:0] BANK_FIELD = BANK_W'(b % BANKS_PER_BG);
+
+    logic open_nxt;
+    row_t row_r;
+    row_t row_nxt;
+    act_wait_t act_wait_r;
+    act_wait_t act_wait_nxt;
+    wait_t ras_wait_r;
+    wait_t ras_wait_nxt;
+    wait_t cas_pre_wait_r;
+    wait_t cas_pre_wait_nxt;
+    wait_t col_wait_r;
+    wait_t col_wait_nxt;
+
+    // Decode the commands that reach this bank
+    logic row_rank;
+    logic act_here;
+    logic pre_here;
+    logic refsb_here;
+    logic col_here;
+    logic rd_here;
+
+    assign row_rank = (i_row_issue.rank == RANK_FIELD);
+    assign act_here = row_rank && (i_row_issue.cmd == ROW_ACT) && (i_row_issue.bg == BG_FIELD) &&
+        (i_row_issue.bank == BANK_FIELD);
+    assign pre_here = row_rank && (((i_row_issue.cmd == ROW_PRE) && (i_row_issue.bg == BG_FIELD) &&
+        (i_row_issue.bank == BANK_FIELD)) || ((i_row_issue.cmd == ROW_PRESB) &&
+        (i_row_issue.bank == BANK_FIELD)) || (i_row_issue.cmd == ROW_PREAB));
+    assign refsb_here = row_rank && (i_row_issue.cmd == ROW_REFSB) &&
+        (i_row_issue.bank == BANK_FIELD);
+    assign col_here = i_col_issue.valid && (i_col_issue.rank == RANK_FIELD) &&
+        (i_col_issue.bg == BG_FIELD) && (i_col_issue.bank == BANK_FIELD);
+    assign rd_here = col_here && (i_col_issue.cmd == COL_RD);
+
+    // Place the implicit precharge of an auto-precharge
+    wait_t ap_delay;
+    act_wait_t ap_reopen;
+    act_wait_t ap_sum;
+
+    assign ap_delay = rd_here ? ((i_timing.rtp > ras_wait_r) ? i_timing.rtp : ras_wait_r) :
+        i_timing.wr;
+    assign ap_sum = {1'b0, ap_delay} + {1'b0, i_timing.rp};
+    assign ap_reopen = (ap_sum == '0) ? '0 : ap_sum - 1'b1;
+
+    // Update the bank
+    always_comb begin
+      logic close_pre;
+      logic close_ap;
+      act_wait_t act_load;
+      wait_t cas_load;
+      close_pre = pre_here && open_r[b];
+      close_ap  = col_here && i_col_issue.ap;
+
+      open_nxt  = open_r[b];
+      row_nxt   = row_r;
+      if (act_here) begin
+        open_nxt = 1'b1;
+        row_nxt  = i_row_issue.row;
+      end else if (close_pre || close_ap) begin
+        open_nxt = 1'b0;
+      end
+
+      act_load = '0;
+      if (act_here) begin
+        act_load = {1'b0, timing_m1_r.rc};
+      end else if (close_pre) begin
+        act_load = {1'b0, timing_m1_r.rp};
+      end else if (refsb_here) begin
+        act_load = {1'b0, timing_m1_r.rfcsb};
+      end
+      if (close_ap) begin
+        act_load = ap_reopen;
+      end
+      act_wait_nxt =
+          next_act_wait(act_wait_r, act_here || close_pre || refsb_here || close_ap, act_load);
+
+      ras_wait_nxt = next_wait(ras_wait_r, act_here, timing_m1_r.ras);
+      col_wait_nxt = next_wait(col_wait_r, act_here, timing_m1_r.rcd);
+
+      // Hold explicit precharges off until the implicit one has passed
+      cas_load = rd_here ? timing_m1_r.rtp : timing_m1_r.wr;
+      if (close_ap) begin
+        cas_load = ap_delay;
+      end
+      cas_pre_wait_nxt = next_wait(cas_pre_wait_r, col_here, cas_load);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        open_r[b]      <= 1'b0;
+        act_wait_r     <= '0;
+        ras_wait_r     <= '0;
+        cas_pre_wait_r <= '0;
+        col_wait_r     <= '0;
+      end else begin
+        open_r[b]      <= open_nxt;
+        act_wait_r     <= act_wait_nxt;
+        ras_wait_r     <= ras_wait_nxt;
+        cas_pre_wait_r <= cas_pre_wait_nxt;
+        col_wait_r     <= col_wait_nxt;
+      end
+    end
+
+    // Keep the open row, which is only read while the bank is open
+    always_ff @(posedge i_clk) begin
+      row_r <= row_nxt;
+    end
+
+    // Eligibility of this bank
+    assign act_idle[b] = (act_wait_r == '0);
+    assign pre_idle[b] = (ras_wait_r == '0) && (cas_pre_wait_r == '0);
+
+    assign o_bank_state[b].open = open_r[b];
+    assign o_bank_state[b].row = row_r;
+    assign o_can_act[b] = rank_act_ok[BANK_RANK][BG_FIELD] && !open_r[b] && act_idle[b] &&
+        !i_reserve[b];
+    assign o_can_pre[b] = rank_ready[BANK_RANK] && open_r[b] && pre_idle[b];
+    assign o_can_rd[b] = rank_rd_ok[BANK_RANK][BG_FIELD] && open_r[b] && (col_wait_r == '0);
+    assign o_can_wr[b] = rank_wr_ok[BANK_RANK][BG_FIELD] && open_r[b] && (col_wait_r == '0);
+
+    // The implicit precharge must also meet every earlier column command
+    assign o_ap_rd_ok[b] = (cas_pre_wait_r <= ((i_timing.rtp > ras_wait_r) ?
+        i_timing.rtp : ras_wait_r));
+    assign o_ap_wr_ok[b] = (cas_pre_wait_r <= i_timing.wr) && (ras_wait_r <= i_timing.wr);
+  end
+
+  // Banks of an absent rank
+  for (genvar b = NUM_BANKS; b < NUM_BANK_IDX; b++) begin : g_absent
+    assign o_bank_state[b] = '0;
+    assign o_can_act[b] = 1'b0;
+    assign o_can_pre[b] = 1'b0;
+    assign o_can_rd[b] = 1'b0;
+    assign o_can_wr[b] = 1'b0;
+    assign o_ap_rd_ok[b] = 1'b0;
+    assign o_ap_wr_ok[b] = 1'b0;
+  end
+
+  // Rank and bank-index readiness
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank_ready
+    logic [BANKS_PER_RANK-1:0] rank_open;
+    logic [BANKS_PER_RANK-1:0] rank_act_idle;
+    logic [BANKS_PER_RANK-1:0] rank_pre_idle;
+
+    assign rank_open = open_r[r*BANKS_PER_RANK+:BANKS_PER_RANK];
+    assign rank_act_idle = act_idle[r*BANKS_PER_RANK+:BANKS_PER_RANK];
+    assign rank_pre_idle = pre_idle[r*BANKS_PER_RANK+:BANKS_PER_RANK];
+
+    assign o_rank_ready[r] = rank_ready[r];
+    assign o_rank_open[r] = |rank_open;
+    assign o_can_preab[r] = rank_ready[r] && (&rank_pre_idle);
+    assign o_can_refab[r] = rank_refab_ok[r] && !(|rank_open) && (&rank_act_idle);
+    assign o_can_sre[r] = rank_sre_ok[r] && !(|rank_open) && (&rank_act_idle);
+
+    for (genvar i = 0; i < BANKS_PER_BG; i++) begin : g_index
+      logic [NUM_BG-1:0] index_open;
+      logic [NUM_BG-1:0] index_act_idle;
+      logic [NUM_BG-1:0] index_pre_idle;
+
+      for (genvar g = 0; g < NUM_BG; g++) begin : g_bg
+        assign index_open[g] = rank_open[g*BANKS_PER_BG+i];
+        assign index_act_idle[g] = rank_act_idle[g*BANKS_PER_BG+i];
+        assign index_pre_idle[g] = rank_pre_idle[g*BANKS_PER_BG+i];
+      end
+
+      assign o_index_open[r][i] = |index_open;
+      assign o_can_presb[r][i]  = rank_ready[r] && (&index_pre_idle);
+      assign o_can_refsb[r][i]  = rank_refsb_ok[r] && !(|index_open) && (&index_act_idle);
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [BANK_IDX_W-1:0] row_bank;
+  logic [BANK_IDX_W-1:0] col_bank;
+  logic row_is_act;
+  logic row_is_pre;
+  logic col_is_rd;
+  logic col_is_wr;
+
+  assign row_bank   = {i_row_issue.rank, i_row_issue.bg, i_row_issue.bank};
+  assign col_bank   = {i_col_issue.rank, i_col_issue.bg, i_col_issue.bank};
+  assign row_is_act = (i_row_issue.cmd == ROW_ACT);
+  assign row_is_pre = (i_row_issue.cmd == ROW_PRE);
+  assign col_is_rd  = i_col_issue.valid && (i_col_issue.cmd == COL_RD);
+  assign col_is_wr  = i_col_issue.valid && (i_col_issue.cmd == COL_WR);
+
+  a_act_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_act |-> o_can_act[row_bank])
+  else $error("ACT to bank %0d while can_act is low", row_bank);
+
+  a_pre_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_pre |-> o_can_pre[row_bank])
+  else $error("PRE to bank %0d while can_pre is low", row_bank);
+
+  a_rd_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_is_rd |-> o_can_rd[col_bank])
+  else $error("RD to bank %0d while can_rd is low", col_bank);
+
+  a_wr_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) col_is_wr |-> o_can_wr[col_bank])
+  else $error("WR to bank %0d while can_wr is low", col_bank);
+
+  a_ap_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_col_issue.valid && i_col_issue.ap |->
+      (col_is_rd ? o_ap_rd_ok[col_bank] : o_ap_wr_ok[col_bank]))
+  else $error("auto-precharge on bank %0d would break a precharge timing", col_bank);
+
+  a_preab_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_row_issue.cmd == ROW_PREAB) |-> o_can_preab[i_row_issue.rank])
+  else $error("PREab while can_preab is low");
+
+  a_refab_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_row_issue.cmd == ROW_REFAB) |-> o_can_refab[i_row_issue.rank])
+  else $error("REFab while can_refab is low");
+
+  a_presb_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_row_issue.cmd == ROW_PRESB) |-> o_can_presb[i_row_issue.rank][i_row_issue.bank])
+  else $error("PREsb while can_presb is low");
+
+  a_refsb_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_row_issue.cmd == ROW_REFSB) |-> o_can_refsb[i_row_issue.rank][i_row_issue.bank])
+  else $error("REFsb while can_refsb is low");
+
+  a_sre_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_row_issue.cmd == ROW_SRE) |-> o_can_sre[i_row_issue.rank])
+  else $error("SRE while can_sre is low");
+
+  a_no_power_down :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_row_issue.cmd != ROW_PDE) && (i_row_issue.cmd != ROW_PDX))
+  else $error("power-down commands are not timed by this unit");
+
+  a_row_col_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_col_issue.valid && (row_is_act || row_is_pre) |-> (row_bank != col_bank))
+  else $error("row and column command to one bank in one cycle");
+
+  a_rank_present :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((i_row_issue.cmd == ROW_NOP) || (int'(i_row_issue.rank) < NUM_RANKS)) &&
+      (!i_col_issue.valid || (int'(i_col_issue.rank) < NUM_RANKS)))
+  else $error("command to an absent rank");
+`endif
+
+endmodule
