@@ -1,0 +1,137 @@
+// Rank refresh machine
+
+module qz_refresh
+  import qz_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_enable,
+    input  logic     [      REFI_W-1:0] i_refi,
+    input  logic                        i_samebank,
+    input  logic     [  POSTPONE_W-1:0] i_postpone,
+    input  logic     [  POSTPONE_W-1:0] i_pullin,
+    input  logic                        i_busy,
+    input  logic                        i_rank_open,
+    input  logic     [BANKS_PER_BG-1:0] i_index_open,
+    input  logic                        i_take,
+    output logic                        o_req_valid,
+    output row_cmd_e                    o_req_cmd,
+    output logic     [      BANK_W-1:0] o_req_index,
+    output logic                        o_forced,
+    output logic                        o_reserve_rank,
+    output logic     [BANKS_PER_BG-1:0] o_reserve_index
+);
+
+  // Debt spans -pullin to postpone + 1 with one spare bit
+  localparam int DEBT_W = POSTPONE_W + 2;
+
+  typedef logic signed [DEBT_W-1:0] debt_t;
+
+  logic [REFI_W-1:0] interval_r;
+  logic [REFI_W-1:0] interval_nxt;
+  debt_t debt_r;
+  debt_t debt_nxt;
+  logic [BANK_W-1:0] index_r;
+  logic [BANK_W-1:0] index_nxt;
+
+  debt_t postpone_limit;
+  debt_t pullin_floor;
+  logic interval_tick;
+  logic refresh_done;
+  logic ref_taken;
+
+  assign postpone_limit = debt_t'({2'b00, i_postpone});
+  assign pullin_floor   = -debt_t'({2'b00, i_pullin});
+
+  // Count the refresh interval
+  assign interval_tick  = i_enable && (interval_r == '0);
+
+  always_comb begin
+    interval_nxt = interval_r - 1'b1;
+    if (!i_enable || interval_tick) begin
+      interval_nxt = i_refi - 1'b1;
+    end
+  end
+
+  // Settle the debt, a round of four REFsb paying one interval
+  assign ref_taken = i_take && ((o_req_cmd == ROW_REFAB) || (o_req_cmd == ROW_REFSB));
+  assign refresh_done = i_take && ((o_req_cmd == ROW_REFAB) ||
+      ((o_req_cmd == ROW_REFSB) && (index_r == '1)));
+
+  always_comb begin
+    debt_nxt  = debt_r;
+    index_nxt = index_r;
+    if (interval_tick && !refresh_done) begin
+      debt_nxt = debt_r + 1'b1;
+    end else if (!interval_tick && refresh_done) begin
+      debt_nxt = debt_r - 1'b1;
+    end
+    if (ref_taken && (o_req_cmd == ROW_REFSB)) begin
+      index_nxt = index_r + 1'b1;
+    end
+    if (!i_enable) begin
+      debt_nxt  = '0;
+      index_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      interval_r <= '0;
+      debt_r     <= '0;
+      index_r    <= '0;
+    end else begin
+      interval_r <= interval_nxt;
+      debt_r     <= debt_nxt;
+      index_r    <= index_nxt;
+    end
+  end
+
+  // Request a refresh
+  // Force at the postponement limit, but never with nothing owed.
+  logic owed;
+  logic pull_ok;
+
+  assign owed = (debt_r > debt_t'(0));
+  assign o_forced = i_enable && owed && (debt_r >= postpone_limit);
+  assign pull_ok = (debt_r > pullin_floor);
+  assign o_req_valid = o_forced || (i_enable && !i_busy && pull_ok);
+  assign o_req_index = index_r;
+
+  always_comb begin
+    if (i_samebank) begin
+      o_req_cmd = i_index_open[index_r] ? ROW_PRESB : ROW_REFSB;
+    end else begin
+      o_req_cmd = i_rank_open ? ROW_PREAB : ROW_REFAB;
+    end
+  end
+
+  // Reserve the banks of a forced refresh
+  always_comb begin
+    o_reserve_rank  = o_forced && !i_samebank;
+    o_reserve_index = '0;
+    if (o_forced && i_samebank) begin
+      o_reserve_index[index_r] = 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_debt_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) debt_r <= postpone_limit + debt_t'(1))
+  else $error("refresh debt %0d past the postponement limit", debt_r);
+
+  a_pullin_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) debt_r >= pullin_floor)
+  else $error("refresh pulled in past the limit, debt %0d", debt_r);
+
+  a_take_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_req_valid)
+  else $error("refresh take without a request");
+
+  a_reserve_forced :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_reserve_rank || (o_reserve_index != '0)) |-> o_forced)
+  else $error("banks reserved without a forced refresh");
+`endif
+
+endmodule
