@@ -64,6 +64,7 @@ module qz_axi_rd
 );
 
   localparam int STRB_W = AXI_DATA_W / 8;
+  localparam int SUBCH_SLOTS = 1 << SUBCH_W;
   localparam int BUS_SIZE = $clog2(STRB_W);
   localparam int PAGE_W = 12;
   localparam int COUNT_W = AXI_LEN_W + 1;
@@ -132,6 +133,9 @@ module qz_axi_rd
   seg_meta_t                     s1_meta_r;
   logic                          s1_fire;
   logic                          s1_can_alloc;
+  logic      [  SUBCH_SLOTS-1:0] free_valid_pad;
+  logic      [    NUM_SUBCH-1:0] rd_held;
+  logic      [  SUBCH_SLOTS-1:0] rd_held_pad;
 
   logic      [    NUM_SUBCH-1:0] rd_valid_r;
   logic      [    NUM_SUBCH-1:0] rd_valid_nxt;
@@ -270,8 +274,10 @@ module qz_axi_rd
   assign o_map_line_addr = s1_line_r;
 
   // Take a tag, or send a DECERR line to the reorder buffer
-  assign s1_can_alloc = i_free_valid[i_map_subch] &&
-      (!rd_valid_r[i_map_subch] || i_rd_ready[i_map_subch]);
+  assign free_valid_pad = SUBCH_SLOTS'(i_free_valid);
+  assign rd_held = rd_valid_r & ~i_rd_ready;
+  assign rd_held_pad = SUBCH_SLOTS'(rd_held);
+  assign s1_can_alloc = free_valid_pad[i_map_subch] && !rd_held_pad[i_map_subch];
   assign o_alloc_valid = s1_valid_r && !i_map_decerr && s1_can_alloc;
   assign o_alloc_subch = i_map_subch;
   assign o_alloc_id = s1_id_r;

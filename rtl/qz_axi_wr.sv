@@ -54,6 +54,7 @@ module qz_axi_wr
 );
 
   localparam int BUS_SIZE = $clog2(STRB_W);
+  localparam int SUBCH_SLOTS = 1 << SUBCH_W;
   localparam int PAGE_W = 12;
   localparam int SIZE_BYTES_W = LINE_OFFSET_W + 1;
   localparam logic [2:0] BUS_SIZE_ENC = 3'(BUS_SIZE);
@@ -127,6 +128,7 @@ module qz_axi_wr
   wr_token_t                      tok_head;
   logic                           tok_pop;
   logic                           head_go;
+  logic       [  SUBCH_SLOTS-1:0] wr_ready_pad;
 
   b_resp_t                        b_in;
   b_resp_t                        b_head;
@@ -286,7 +288,8 @@ module qz_axi_wr
     assign o_wr_line[s]  = tok_head.line;
   end
 
-  assign tok_pop = head_go && (!tok_head.write || i_wr_ready[tok_head.subch]);
+  assign wr_ready_pad = SUBCH_SLOTS'(i_wr_ready);
+  assign tok_pop = head_go && (!tok_head.write || wr_ready_pad[tok_head.subch]);
   assign o_wr_idle = !aw_valid && !tok_valid;
   assign o_persist_line = tok_pop && tok_head.write && tok_head.line.persistent;
 

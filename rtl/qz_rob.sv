@@ -44,6 +44,7 @@ module qz_rob
   localparam int ENTRY_W = $clog2(NUM_ENTRIES);
   localparam int NUM_IDS = 1 << AXI_ID_W;
   localparam int OUT_DEPTH = 2;
+  localparam int SUBCH_SLOTS = 1 << SUBCH_W;
 
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
@@ -54,57 +55,59 @@ module qz_rob
   } out_line_t;
 
   // Entry state
-  logic       [NUM_ENTRIES-1:0] busy_r;
-  logic       [NUM_ENTRIES-1:0] busy_nxt;
-  logic       [NUM_ENTRIES-1:0] back_r;
-  logic       [NUM_ENTRIES-1:0] back_nxt;
-  logic       [NUM_ENTRIES-1:0] pred_done_r;
-  logic       [NUM_ENTRIES-1:0] pred_done_nxt;
-  logic       [NUM_ENTRIES-1:0] next_valid_r;
-  logic       [NUM_ENTRIES-1:0] next_valid_nxt;
-  logic       [NUM_ENTRIES-1:0] poison_r;
-  logic       [NUM_ENTRIES-1:0] poison_nxt;
-  logic       [    ENTRY_W-1:0] next_r            [NUM_ENTRIES];
-  logic       [   AXI_ID_W-1:0] id_r              [NUM_ENTRIES];
-  logic       [     META_W-1:0] meta_r            [NUM_ENTRIES];
+  logic       [NUM_ENTRIES-1:0]            busy_r;
+  logic       [NUM_ENTRIES-1:0]            busy_nxt;
+  logic       [NUM_ENTRIES-1:0]            back_r;
+  logic       [NUM_ENTRIES-1:0]            back_nxt;
+  logic       [NUM_ENTRIES-1:0]            pred_done_r;
+  logic       [NUM_ENTRIES-1:0]            pred_done_nxt;
+  logic       [NUM_ENTRIES-1:0]            next_valid_r;
+  logic       [NUM_ENTRIES-1:0]            next_valid_nxt;
+  logic       [NUM_ENTRIES-1:0]            poison_r;
+  logic       [NUM_ENTRIES-1:0]            poison_nxt;
+  logic       [    ENTRY_W-1:0]            next_r            [NUM_ENTRIES];
+  logic       [   AXI_ID_W-1:0]            id_r              [NUM_ENTRIES];
+  logic       [     META_W-1:0]            meta_r            [NUM_ENTRIES];
 
   // Chain tails per ID
-  logic       [    NUM_IDS-1:0] tail_valid_r;
-  logic       [    NUM_IDS-1:0] tail_valid_nxt;
-  logic       [    ENTRY_W-1:0] tail_r            [    NUM_IDS];
+  logic       [    NUM_IDS-1:0]            tail_valid_r;
+  logic       [    NUM_IDS-1:0]            tail_valid_nxt;
+  logic       [    ENTRY_W-1:0]            tail_r            [    NUM_IDS];
 
-  logic       [    ENTRY_W-1:0] alloc_entry;
-  logic       [    ENTRY_W-1:0] alloc_tail;
-  logic                         alloc_linked;
+  logic       [    ENTRY_W-1:0]            alloc_entry;
+  logic       [    ENTRY_W-1:0]            alloc_tail;
+  logic                                    alloc_linked;
 
-  logic       [NUM_ENTRIES-1:0] eligible;
-  logic       [NUM_ENTRIES-1:0] above_last;
-  logic       [    ENTRY_W-1:0] last_pick_r;
-  logic                         pick_any;
-  logic       [    ENTRY_W-1:0] pick_low;
-  logic                         pick_high_any;
-  logic       [    ENTRY_W-1:0] pick_high;
-  logic       [    ENTRY_W-1:0] pick;
-  logic                         pick_fire;
-  logic       [    SUBCH_W-1:0] pick_subch;
-  logic       [      TAG_W-1:0] pick_tag;
+  logic       [NUM_ENTRIES-1:0]            eligible;
+  logic       [NUM_ENTRIES-1:0]            above_last;
+  logic       [    ENTRY_W-1:0]            last_pick_r;
+  logic                                    pick_any;
+  logic       [    ENTRY_W-1:0]            pick_low;
+  logic                                    pick_high_any;
+  logic       [    ENTRY_W-1:0]            pick_high;
+  logic       [    ENTRY_W-1:0]            pick;
+  logic                                    pick_fire;
+  logic       [    SUBCH_W-1:0]            pick_subch;
+  logic       [      TAG_W-1:0]            pick_tag;
 
-  logic                         credit_ok;
-  logic                         err_fire;
+  logic                                    credit_ok;
+  logic                                    err_fire;
 
-  logic                         inflight_r;
-  logic       [    SUBCH_W-1:0] inflight_subch_r;
-  logic       [   AXI_ID_W-1:0] inflight_id_r;
-  logic       [     META_W-1:0] inflight_meta_r;
-  logic                         inflight_poison_r;
-  logic                         inflight_decerr_r;
+  logic                                    inflight_r;
+  logic       [    SUBCH_W-1:0]            inflight_subch_r;
+  logic       [   AXI_ID_W-1:0]            inflight_id_r;
+  logic       [     META_W-1:0]            inflight_meta_r;
+  logic                                    inflight_poison_r;
+  logic                                    inflight_decerr_r;
 
-  line_data_t                   ram_rd_data       [  NUM_SUBCH];
-  out_line_t                    out_in;
-  out_line_t                    out_head;
-  logic                         out_full;
-  logic                         out_valid;
-  logic       [            1:0] out_used;
+  line_data_t                              ram_rd_data       [SUBCH_SLOTS];
+  logic       [SUBCH_SLOTS-1:0]            free_valid_pad;
+  logic       [SUBCH_SLOTS-1:0][TAG_W-1:0] free_tag_pad;
+  out_line_t                               out_in;
+  out_line_t                               out_head;
+  logic                                    out_full;
+  logic                                    out_valid;
+  logic       [            1:0]            out_used;
 
   // Split an entry index into subchannel and tag
   function automatic logic [ENTRY_W-1:0] entry_of(logic [SUBCH_W-1:0] subch, logic [TAG_W-1:0] tag);
@@ -113,17 +116,20 @@ module qz_rob
 
   // Find a free tag in every subchannel
   always_comb begin
+    free_valid_pad = '0;
+    free_tag_pad   = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
-      o_free_valid[s] = 1'b0;
-      o_free_tag[s]   = '0;
       for (int t = NUM_TAGS - 1; t >= 0; t--) begin
         if (!busy_r[s*NUM_TAGS+t]) begin
-          o_free_valid[s] = 1'b1;
-          o_free_tag[s]   = TAG_W'(t);
+          free_valid_pad[s] = 1'b1;
+          free_tag_pad[s]   = TAG_W'(t);
         end
       end
     end
   end
+
+  assign o_free_valid = free_valid_pad[NUM_SUBCH-1:0];
+  assign o_free_tag = free_tag_pad[NUM_SUBCH-1:0];
 
   // Count output lines, queued and in flight
   assign out_used = {1'b0, out_full} + {1'b0, out_valid && !out_full} + {1'b0, inflight_r};
@@ -159,7 +165,7 @@ module qz_rob
   assign {pick_subch, pick_tag} = (SUBCH_W + TAG_W)'(pick);
 
   // Link a new entry behind the tail of its ID
-  assign alloc_entry = entry_of(i_alloc_subch, o_free_tag[i_alloc_subch]);
+  assign alloc_entry = entry_of(i_alloc_subch, free_tag_pad[i_alloc_subch]);
   assign alloc_tail = tail_r[i_alloc_id];
   assign alloc_linked = tail_valid_r[i_alloc_id] && !(pick_fire && (pick == alloc_tail));
 
@@ -279,6 +285,10 @@ module qz_rob
     end
   end
 
+  for (genvar s = NUM_SUBCH; s < SUBCH_SLOTS; s++) begin : g_ram_absent
+    assign ram_rd_data[s] = '0;
+  end
+
   // Output FIFO
   always_comb begin
     out_in.id = inflight_id_r;
@@ -344,7 +354,7 @@ module qz_rob
 
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid |-> o_free_valid[i_alloc_subch] && !busy_r[alloc_entry])
+      i_alloc_valid |-> free_valid_pad[i_alloc_subch] && !busy_r[alloc_entry])
   else $error("tag allocated twice");
 
   a_alloc_err_exclusive :
