@@ -301,7 +301,7 @@ class Ddr5Model {
   int refresh_debt(int rank) const;
 
   // ACTs of the aggressor at offset (-2, -1, 1 or 2 from the victim) since
-  // the victim row was last refreshed
+  // the victim was last refreshed. Both rows are physical rows.
   uint32_t victim_count(int rank, int bg, int bank, int victim_row, int offset) const;
 
  private:
@@ -322,6 +322,7 @@ class Ddr5Model {
   std::deque<ReadReturn> reads_;
 
   void flag(int rank, int bg, int bank, const std::string& rule, const std::string& message);
+  void read_faulted(const Ddr5Loc& loc, bool consume, uint64_t beats[kDdr5BeatsPerBurst]);
 };
 
 }  // namespace qz
