@@ -1,0 +1,226 @@
+// Error log and error counters
+
+module qz_regs_log
+  import qz_pkg::*;
+#(
+    parameter int NUM_SUBCH = 2,
+    parameter int NUM_RANKS = 2
+) (
+    input  logic                                          i_clk,
+    input  logic                                          i_rst_n,
+    input  logic     [NUM_SUBCH-1:0]                      i_log_valid,
+    input  log_rec_t [NUM_SUBCH-1:0]                      i_log_rec,
+    input  logic                                          i_pop,
+    output logic     [          4:0]                      o_count,
+    output logic     [          7:0]                      o_lost,
+    output logic     [         31:0]                      o_head_data0,
+    output logic     [         31:0]                      o_head_data1,
+    output logic     [NUM_SUBCH-1:0][NUM_RANKS-1:0][31:0] o_ce_count,
+    output logic     [NUM_SUBCH-1:0][NUM_RANKS-1:0][31:0] o_ue_count,
+    output logic                                          o_ce_event,
+    output logic                                          o_ue_event,
+    output logic                                          o_overflow_event
+);
+
+  localparam int LOG_DEPTH = 16;
+  localparam int PTR_W = $clog2(LOG_DEPTH);
+  localparam int CNT_W = PTR_W + 1;
+  localparam int SUBCH_W = 1;
+  localparam int LOST_W = 8;
+  localparam int ERR_COUNT_W = 32;
+  localparam logic [CNT_W-1:0] DEPTH_CNT = CNT_W'(LOG_DEPTH);
+  localparam logic [LOST_W-1:0] LOST_MAX = '1;
+
+  typedef struct packed {
+    logic [SUBCH_W-1:0] subch;
+    log_rec_t           rec;
+  } log_entry_t;
+
+  log_entry_t                                                 mem_r      [LOG_DEPTH];
+  logic       [    PTR_W-1:0]                                 wr_ptr_r;
+  logic       [    PTR_W-1:0]                                 wr_ptr_nxt;
+  logic       [    PTR_W-1:0]                                 rd_ptr_r;
+  logic       [    PTR_W-1:0]                                 rd_ptr_nxt;
+  logic       [    CNT_W-1:0]                                 count_r;
+  logic       [    CNT_W-1:0]                                 count_nxt;
+  logic       [   LOST_W-1:0]                                 lost_r;
+  logic       [   LOST_W-1:0]                                 lost_nxt;
+  logic                                                       pop;
+  logic       [    CNT_W-1:0]                                 space;
+  logic       [    CNT_W-1:0]                                 accepted;
+  logic       [    CNT_W-1:0]                                 dropped;
+  logic       [NUM_SUBCH-1:0]                                 push;
+  logic       [NUM_SUBCH-1:0][    PTR_W-1:0]                  push_slot;
+  logic       [NUM_SUBCH-1:0][NUM_RANKS-1:0]                  ce_hit;
+  logic       [NUM_SUBCH-1:0][NUM_RANKS-1:0]                  ue_hit;
+  logic       [NUM_SUBCH-1:0][NUM_RANKS-1:0][ERR_COUNT_W-1:0] ce_count_r;
+  logic       [NUM_SUBCH-1:0][NUM_RANKS-1:0][ERR_COUNT_W-1:0] ue_count_r;
+  log_entry_t                                                 head;
+
+  assign pop = i_pop && (count_r != '0);
+
+  // Accept records in subchannel order while there is room
+  always_comb begin
+    space    = DEPTH_CNT - count_r + CNT_W'(pop);
+    accepted = '0;
+    dropped  = '0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      push[s]      = 1'b0;
+      push_slot[s] = wr_ptr_r + PTR_W'(accepted);
+      if (i_log_valid[s]) begin
+        if (accepted < space) begin
+          push[s]  = 1'b1;
+          accepted = accepted + 1'b1;
+        end else begin
+          dropped = dropped + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Advance pointers and count
+  always_comb begin
+    wr_ptr_nxt = wr_ptr_r + PTR_W'(accepted);
+    rd_ptr_nxt = rd_ptr_r + PTR_W'(pop);
+    count_nxt  = count_r + accepted - CNT_W'(pop);
+    if (32'(lost_r) + 32'(dropped) > 32'(LOST_MAX)) begin
+      lost_nxt = LOST_MAX;
+    end else begin
+      lost_nxt = lost_r + LOST_W'(dropped);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_ptr_r <= '0;
+      rd_ptr_r <= '0;
+      count_r  <= '0;
+      lost_r   <= '0;
+    end else begin
+      wr_ptr_r <= wr_ptr_nxt;
+      rd_ptr_r <= rd_ptr_nxt;
+      count_r  <= count_nxt;
+      lost_r   <= lost_nxt;
+    end
+  end
+
+  // Store records
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      if (push[s]) begin
+        mem_r[push_slot[s]] <= '{subch: SUBCH_W'(s), rec: i_log_rec[s]};
+      end
+    end
+  end
+
+  // Classify records per subchannel and rank
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        ce_hit[s][r] = i_log_valid[s] && (32'(i_log_rec[s].rank) == r) &&
+            (i_log_rec[s].kind == LOG_CORRECTED);
+        ue_hit[s][r] = i_log_valid[s] && (32'(i_log_rec[s].rank) == r) &&
+            (i_log_rec[s].kind == LOG_UNCORR || i_log_rec[s].kind == LOG_POISON_READ);
+      end
+    end
+  end
+
+  // Count corrected and uncorrectable lines, saturating
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ce_count_r <= '0;
+      ue_count_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (ce_hit[s][r] && ce_count_r[s][r] != '1) begin
+            ce_count_r[s][r] <= ce_count_r[s][r] + 1'b1;
+          end
+          if (ue_hit[s][r] && ue_count_r[s][r] != '1) begin
+            ue_count_r[s][r] <= ue_count_r[s][r] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Report events for the interrupt status
+  always_comb begin
+    o_ce_event = 1'b0;
+    o_ue_event = 1'b0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      if (i_log_valid[s]) begin
+        if (i_log_rec[s].kind == LOG_CORRECTED) begin
+          o_ce_event = 1'b1;
+        end
+        if (i_log_rec[s].kind == LOG_UNCORR || i_log_rec[s].kind == LOG_POISON_READ ||
+            i_log_rec[s].kind == LOG_POISON_SET) begin
+          o_ue_event = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign o_overflow_event = (dropped != '0);
+
+  // Format the oldest record
+  assign head = (count_r != '0) ? mem_r[rd_ptr_r] : '0;
+
+  always_comb begin
+    o_head_data0        = '0;
+    o_head_data0[2:0]   = head.rec.kind;
+    o_head_data0[3]     = head.subch;
+    o_head_data0[4]     = head.rec.rank;
+    o_head_data0[7:5]   = head.rec.device;
+    o_head_data0[11:8]  = head.rec.beat;
+    o_head_data0[19:12] = head.rec.syndrome;
+    o_head_data1        = '0;
+    o_head_data1[15:0]  = head.rec.row;
+    o_head_data1[18:16] = head.rec.bg;
+    o_head_data1[20:19] = head.rec.bank;
+    o_head_data1[26:21] = head.rec.col;
+  end
+
+  assign o_count    = count_r;
+  assign o_lost     = lost_r;
+  assign o_ce_count = ce_count_r;
+  assign o_ue_count = ue_count_r;
+
+`ifndef SYNTHESIS
+  a_count_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= DEPTH_CNT)
+  else $error("error log count out of range");
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(count_r) + 32'(accepted) - 32'(pop) <= LOG_DEPTH)
+  else $error("error log written past its depth");
+
+  a_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> count_r != '0)
+  else $error("error log popped while empty");
+
+  a_nothing_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    32'(accepted) + 32'(dropped) == 32'($countones(
+      i_log_valid
+  )))
+  else $error("error log record neither stored nor counted as lost");
+
+  a_drop_only_when_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dropped != '0 |-> count_nxt == DEPTH_CNT)
+  else $error("error log record dropped with room left");
+
+  a_lost_monotonic :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_nxt >= lost_r)
+  else $error("lost-record count went down");
+
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_kind_check
+    a_record_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_log_valid[s] |-> i_log_rec[s].kind != LOG_NONE)
+    else $error("error record without a type");
+  end
+`endif
+
+endmodule
