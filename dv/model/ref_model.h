@@ -1,0 +1,270 @@
+// Quezon-DMC reference model
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <map>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+namespace qz {
+
+constexpr int kLineBytes = 64;
+constexpr int kBeatsPerLine = 16;
+constexpr int kBeatBits = 40;
+constexpr int kDevices = 5;
+constexpr uint64_t kNever = ~0ull;
+
+using LineData = std::array<uint8_t, kLineBytes>;
+
+enum class Burst : uint8_t { Fixed = 0, Incr = 1, Wrap = 2 };
+
+enum Resp : uint8_t { kOkay = 0, kExOkay = 1, kSlvErr = 2, kDecErr = 3 };
+
+// Build geometry
+struct Build {
+  int num_subch = 2;
+  int num_ranks = 2;
+  int data_bytes = 64;
+  int id_bits = 6;
+
+  uint64_t max_capacity_mib() const { return 8192ull * num_subch * num_ranks; }
+  static Build large() { return Build{2, 2, 64, 6}; }
+  static Build small() { return Build{1, 1, 32, 6}; }
+};
+
+// DRAM location of one line
+struct DramAddr {
+  int subch = 0;
+  int rank = 0;
+  int bg = 0;
+  int bank = 0;
+  int row = 0;
+  int col = 0;
+};
+
+DramAddr map_line(const Build& build, uint64_t line, bool bg_hash);
+
+// One beat of a burst: its byte address and the AXI byte lanes it uses
+struct BeatLanes {
+  uint64_t addr;
+  int first_lane;
+  int last_lane;
+};
+
+std::vector<BeatLanes> burst_beats(uint64_t addr, int len, int size, Burst burst, int data_bytes);
+bool burst_legal(uint64_t addr, int len, int size, Burst burst, int data_bytes);
+
+// (40,32) SECDED code
+class Ecc {
+ public:
+  Ecc();
+
+  enum class Beat : uint8_t { Clean, Single, Uncorrectable };
+  enum class Verdict : uint8_t { Clean, Corrected, Uncorrectable };
+
+  uint8_t column(int bit) const { return columns_[bit]; }
+  uint8_t check_bits(uint32_t data) const;
+  uint8_t syndrome(uint64_t beat) const;
+  uint64_t encode_beat(uint32_t data) const;
+
+  // Decode one beat in place; mark is the erased device or -1
+  Beat decode_beat(uint64_t& beat, int mark) const;
+
+  // Decode 16 raw beats into line data
+  Verdict decode_line(const std::array<uint64_t, kBeatsPerLine>& raw, int mark, LineData& data) const;
+
+  void encode_line(const LineData& data, std::array<uint64_t, kBeatsPerLine>& raw) const;
+
+  // Independent checks of the code
+  int minimum_distance_at_least_4() const;
+  bool device_blocks_invertible() const;
+
+  static const LineData& poison_signature();
+
+ private:
+  std::array<uint8_t, kBeatBits> columns_;
+  std::array<std::array<uint8_t, 8>, kDevices> inverse_;
+  std::array<int, 256> single_bit_;
+};
+
+// Fault on the stored data of a rank or of one line
+struct Fault {
+  enum class Kind : uint8_t {
+    Stuck,      // bits forced to value on every read, survive rewrites
+    Flip,       // stored bits inverted, cleared when the line is rewritten
+    Transient,  // bits inverted on the next read of the line only
+  };
+
+  Kind kind = Kind::Stuck;
+  bool whole_rank = false;
+  uint64_t line = 0;
+  int subch = 0;
+  int rank = 0;
+  uint16_t beat_mask = 0xffff;
+  uint64_t bit_mask = 0;
+  uint64_t value = 0;
+};
+
+// Expected outcome of one line of a read
+struct LineOutcome {
+  bool decerr = false;
+  bool poison = false;
+  bool corrected = false;
+  uint64_t serial = 0;
+  LineData data{};
+  uint64_t known = 0;  // bytes whose value is defined
+};
+
+struct WriteTxn;
+struct ReadTxn;
+
+// Transaction-level model of the controller
+class RefModel {
+ public:
+  explicit RefModel(const Build& build);
+
+  const Build& build() const { return build_; }
+  const Ecc& ecc() const { return ecc_; }
+
+  // Settings mirrored from the registers
+  void set_capacity_mib(uint64_t mib);
+  void set_bg_hash(bool on) { bg_hash_ = on; }
+  void set_persist_window(uint64_t base, uint64_t limit) {
+    persist_base_ = base;
+    persist_limit_ = limit;
+  }
+  void set_device_mark(int subch, int rank, int device);
+  void set_unwritten_zero(bool zero) { unwritten_zero_ = zero; }
+  uint64_t capacity_bytes() const { return capacity_bytes_; }
+  bool bg_hash() const { return bg_hash_; }
+
+  // Faults the test injects through the device model
+  void add_fault(const Fault& fault);
+  void clear_faults();
+
+  // A reset loses queued writes, so bytes that any pending version changed become unknown
+  void after_reset();
+
+  // Every acknowledged write has reached DRAM (STATUS.IDLE seen with no traffic)
+  void settled() { settled_serial_ = next_serial_ - 1; }
+
+  // Host side events, in the order the harness sees them
+  void write_accepted(WriteTxn& txn, uint64_t cycle);
+  void write_acked(WriteTxn& txn, uint64_t cycle);
+  void read_accepted(ReadTxn& txn, uint64_t cycle);
+
+  // Check one R beat; returns an empty string when it is acceptable
+  std::string check_read_beat(ReadTxn& txn, int beat, const uint8_t* rdata, int resp, int ruser);
+  void read_done(ReadTxn& txn);
+
+  // Expected outcome of reading a line now, after every acknowledged write
+  LineOutcome expect_line(uint64_t line);
+
+  bool line_decerr(uint64_t line) const { return line * kLineBytes >= capacity_bytes_; }
+  bool write_decerr(uint64_t addr, int len, int size, Burst burst) const;
+  bool line_persistent(uint64_t line) const;
+
+  uint64_t persistent_lines_written() const { return persistent_lines_; }
+  uint64_t corrected_reads() const { return corrected_reads_; }
+  uint64_t poisoned_reads() const { return poisoned_reads_; }
+
+  // Lines of a write after merging its beats
+  struct LineWrite {
+    uint64_t line;
+    uint64_t mask;
+    LineData data;
+  };
+  std::vector<LineWrite> merge_write(const WriteTxn& txn) const;
+
+ private:
+  struct Version {
+    uint64_t serial;
+    LineData data;
+    uint64_t known;
+    bool poison;
+    uint64_t acked_cycle;
+    const WriteTxn* writer;
+    std::vector<uint64_t> flips;  // stored flip masks per beat, empty when none
+  };
+  struct History {
+    std::deque<Version> versions;
+    int readers = 0;
+  };
+
+  History& history(uint64_t line);
+  void prune(uint64_t line, History& hist);
+  void apply_faults(uint64_t line, const Version& version, std::array<uint64_t, kBeatsPerLine>& raw,
+                    bool with_transient) const;
+  LineOutcome outcome(uint64_t line, const Version& version, bool consume);
+  int mark_of(uint64_t line) const;
+
+  Build build_;
+  Ecc ecc_;
+  uint64_t capacity_bytes_;
+  bool bg_hash_ = false;
+  bool unwritten_zero_ = true;
+  uint64_t persist_base_ = 0;
+  uint64_t persist_limit_ = 0;
+  uint64_t persistent_lines_ = 0;
+  uint64_t corrected_reads_ = 0;
+  uint64_t poisoned_reads_ = 0;
+  uint64_t next_serial_ = 1;
+  uint64_t settled_serial_ = 0;
+  std::array<int, 4> marks_{{-1, -1, -1, -1}};
+  std::vector<Fault> faults_;
+  std::unordered_map<uint64_t, History> lines_;
+};
+
+// Host transactions shared by the driver and the model
+struct WriteTxn {
+  uint64_t serial = 0;
+  int id = 0;
+  uint64_t addr = 0;
+  int len = 0;
+  int size = 0;
+  Burst burst = Burst::Incr;
+  bool lock = false;
+  bool fence = false;
+  std::vector<std::vector<uint8_t>> wdata;  // per beat, data_bytes
+  std::vector<uint64_t> wstrb;              // per beat, bit per lane
+  int expected_resp = kOkay;
+  uint64_t aw_cycle = kNever;
+  uint64_t w_last_cycle = kNever;
+  uint64_t b_cycle = kNever;
+  int w_beats_done = 0;
+  int bresp = -1;
+  bool persistent = false;
+  int lines = 0;
+};
+
+struct ReadTxn {
+  uint64_t serial = 0;
+  int id = 0;
+  uint64_t addr = 0;
+  int len = 0;
+  int size = 0;
+  Burst burst = Burst::Incr;
+  bool lock = false;
+  uint64_t ar_cycle = kNever;
+  int beats_seen = 0;
+  bool done = false;
+  std::vector<BeatLanes> beats;
+  std::vector<int> group;  // line group of each beat
+  struct Group {
+    uint64_t line = 0;
+    uint64_t base_serial = 0;
+    bool started = false;
+    std::vector<LineOutcome> options;  // outcomes still consistent with the beats seen
+  };
+  bool decerr = false;
+  std::vector<Group> groups;
+  std::vector<std::vector<uint8_t>> rdata;
+  std::vector<int> rresp;
+  std::vector<int> ruser;
+};
+
+}  // namespace qz
