@@ -122,7 +122,8 @@ struct Ddr5Model::Impl {
   std::deque<Ddr5WriteDue> writes_due;
 
   // Victim counts by victim key, one counter per aggressor offset -2, -1, 1, 2
-  std::unordered_map<uint32_t, std::array<uint32_t, 4>> victims;
+  // and a mask of the counters already flagged
+  std::unordered_map<uint32_t, std::array<uint32_t, 5>> victims;
   std::unordered_map<int, int> remap;
 
   std::map<std::string, uint64_t> rule_counts;
