@@ -72,12 +72,12 @@ WritePtr AxiMaster::write_line(int id, uint64_t line, const qz::LineData& data) 
   return write_bytes(id, line * qz::kLineBytes, std::vector<uint8_t>(data.begin(), data.end()));
 }
 
-WritePtr AxiMaster::fence(int id, int len) {
+WritePtr AxiMaster::fence(int id, int len, uint64_t addr) {
   int size = 0;
   while ((1 << size) < data_bytes_) ++size;
   std::vector<std::vector<uint8_t>> data(len + 1, std::vector<uint8_t>(data_bytes_, 0xa5));
   std::vector<uint64_t> strb(len + 1, ~0ull);
-  auto txn = write(id, 0, len, size, qz::Burst::Incr, data, strb);
+  auto txn = write(id, addr & ~static_cast<uint64_t>(data_bytes_ - 1), len, size, qz::Burst::Incr, data, strb);
   txn->fence = true;
   return txn;
 }

@@ -35,7 +35,7 @@ class AxiMaster {
                  const std::vector<std::vector<uint8_t>>& data, const std::vector<uint64_t>& strb, bool lock = false);
   WritePtr write_bytes(int id, uint64_t addr, const std::vector<uint8_t>& bytes);
   WritePtr write_line(int id, uint64_t line, const qz::LineData& data);
-  WritePtr fence(int id, int len = 0);
+  WritePtr fence(int id, int len = 0, uint64_t addr = 0);
   ReadPtr read(int id, uint64_t addr, int len, int size, qz::Burst burst, bool lock = false);
   ReadPtr read_lines(int id, uint64_t line, int lines);
 
@@ -84,7 +84,6 @@ class AxiMaster {
   bool w_on_ = false;
   bool ar_on_ = false;
   int w_beat_ = 0;
-  std::deque<WritePtr> w_done_;
 
   // Held response state, for the stability checks
   bool b_held_ = false;

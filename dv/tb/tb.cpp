@@ -342,14 +342,14 @@ void Tb::disable() { reg_write(reg::kCtrl, 0); }
 bool Tb::start(const StartConfig& config) {
   if (!misc.rst_n) reset();
   const uint32_t id = reg_read(reg::kId);
-  check(id == 0x515A0001u, "ID reads 0x%08x, expected 0x515A0001", id);
+  check(id == reg::kIdReset, "ID reads 0x%08x, expected 0x515A0001", id);
   const uint32_t build_word = reg_read(reg::kBuild);
   const uint32_t want = static_cast<uint32_t>(build.num_subch) | (build.num_ranks << 4) | (build.data_bytes << 8) |
                         (6u << 16);
   check(build_word == want, "BUILD reads 0x%08x, expected 0x%08x", build_word, want);
 
   program_timing();
-  uint32_t ref_word = 0x440 | (config.same_bank_refresh ? reg::kRefSameBank : 0);
+  uint32_t ref_word = reg::kRefReset | (config.same_bank_refresh ? reg::kRefSameBank : 0);
   reg_write(reg::kRef, ref_word);
   reg_write(reg::kMap, config.bg_hash ? 1 : 0);
   ref.set_bg_hash(config.bg_hash);

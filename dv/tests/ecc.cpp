@@ -1,0 +1,228 @@
+// ECC and poison tests
+
+#include "test_util.h"
+
+using namespace tests;
+
+namespace {
+
+// Write a line whose bit under a fault is set to the opposite of the stuck value
+qz::LineData line_with_bit(tb::Tb& tb, int device, int beat, uint8_t mask, bool value) {
+  qz::LineData data = tb::random_line(tb.rng);
+  if (device < 4) {
+    uint8_t& byte = data[4 * beat + device];
+    byte = value ? static_cast<uint8_t>(byte & ~mask) : static_cast<uint8_t>(byte | mask);
+  }
+  return data;
+}
+
+void settle(tb::Tb& tb) {
+  tb.drain();
+  tb.wait_idle_status();
+}
+
+uint32_t counter_sum(tb::Tb& tb, uint32_t base) {
+  uint32_t sum = 0;
+  for (int s = 0; s < tb.build.num_subch; ++s)
+    for (int r = 0; r < tb.build.num_ranks; ++r) sum += tb.reg_read(base + 4 * (2 * s + r));
+  return sum;
+}
+
+}  // namespace
+
+// Single-bit errors in every device are corrected and counted
+TB_TEST(ecc_single_bit) {
+  if (!tb.start()) return;
+  no_backpressure(tb);
+  const uint64_t base = 0x80000;
+  const int lines = 40;
+  for (int i = 0; i < lines; ++i) tb.axi.write_line(0, base + i, tb::random_line(tb.rng));
+  settle(tb);
+  for (int i = 0; i < lines; ++i) tb.flip_stored(base + i, i % 5, static_cast<int>(tb.rng() % 16), static_cast<uint8_t>(1u << (tb.rng() % 8)));
+  for (int i = 0; i < lines; ++i) read_line(tb, i % 8, base + i);
+  tb.drain();
+  const uint32_t corrected = counter_sum(tb, tb::reg::kCeCountBase);
+  tb.check(corrected == tb.ref.corrected_reads(), "CE_COUNT sum %u, expected %llu corrected lines", corrected,
+           static_cast<unsigned long long>(tb.ref.corrected_reads()));
+  const uint32_t status = tb.reg_read(tb::reg::kIntStatus);
+  tb.check(status & tb::reg::kIntCe, "INT_STATUS.CE not set after corrected reads (0x%08x)", status);
+  tb.check(tb.axi.poison_seen == 0, "poison returned for single-bit errors");
+}
+
+// Double-bit errors stay uncorrectable after the retry and return poison
+TB_TEST(ecc_double_bit) {
+  if (!tb.start()) return;
+  const uint64_t base = 0x81000;
+  const int lines = 16;
+  for (int i = 0; i < lines; ++i) tb.axi.write_line(0, base + i, tb::random_line(tb.rng));
+  settle(tb);
+  for (int i = 0; i < lines; ++i) {
+    const int beat = static_cast<int>(tb.rng() % 16);
+    if (i % 2) {
+      tb.flip_stored(base + i, i % 5, beat, 0x11);
+    } else {
+      // Two single-bit errors in two beats make the line uncorrectable too
+      tb.flip_stored(base + i, i % 4, beat, 0x02);
+      tb.flip_stored(base + i, (i + 1) % 4, (beat + 5) % 16, 0x40);
+    }
+  }
+  for (int i = 0; i < lines; ++i) read_line(tb, i % 8, base + i);
+  tb.drain();
+  tb.check(tb.axi.poison_seen > 0, "no poisoned beat returned");
+  tb.check(counter_sum(tb, tb::reg::kUeCountBase) > 0, "UE_COUNT stayed 0");
+  tb.check(tb.reg_read(tb::reg::kIntStatus) & tb::reg::kIntUe, "INT_STATUS.UE not set");
+}
+
+// A transient double-bit error is gone on the retry, so the data returns clean
+TB_TEST(ecc_transient_retry) {
+  if (!tb.start()) return;
+  const uint64_t base = 0x82000;
+  for (int i = 0; i < 16; ++i) tb.axi.write_line(0, base + i, tb::random_line(tb.rng));
+  settle(tb);
+  for (int i = 0; i < 16; ++i) {
+    tb.transient(base + i, i % 5, static_cast<int>(tb.rng() % 16), i % 2 ? 0x81 : 0x08);
+    read_line(tb, 2, base + i);
+    tb.drain();
+  }
+  tb.check(tb.axi.poison_seen == 0, "poison returned although the retry was clean");
+}
+
+// A stuck lane is corrected once its device is marked
+TB_TEST(ecc_stuck_lane_mark) {
+  if (!tb.start()) return;
+  const uint64_t base = line_at(tb, 0, 0, 0, 0, 0x120, 0);
+  std::vector<uint64_t> lines;
+  for (int i = 0; i < 24; ++i) lines.push_back(base + static_cast<uint64_t>(i) * tb.build.num_subch);
+  for (uint64_t line : lines) tb.axi.write_line(0, line, tb::random_line(tb.rng));
+  settle(tb);
+  tb.stuck_lane(0, 0, 2, 5, true);
+  for (uint64_t line : lines) read_line(tb, 1, line);
+  tb.drain();
+  tb.progress("stuck lane unmarked: %llu poisoned beats", static_cast<unsigned long long>(tb.axi.poison_seen));
+  tb.set_device_mark(0, 0, 2);
+  for (uint64_t line : lines) read_line(tb, 1, line);
+  tb.drain();
+
+  // A partial write to the degraded rank merges over erasure-corrected old bytes
+  for (uint64_t line : lines) tb.axi.write_bytes(2, line * 64 + 8, tb::random_bytes(tb.rng, 8));
+  tb.drain();
+  for (uint64_t line : lines) read_line(tb, 3, line);
+  tb.drain();
+}
+
+// A dead device with a register-set mark is erasure-decoded
+TB_TEST(ecc_dead_device) {
+  if (!tb.start()) return;
+  const int rank = tb.build.num_ranks - 1;
+  const uint64_t base = line_at(tb, 0, rank, 0, 0, 0x200, 0);
+  for (int i = 0; i < 32; ++i) tb.axi.write_line(0, base + static_cast<uint64_t>(i) * tb.build.num_subch, tb::random_line(tb.rng));
+  settle(tb);
+  tb.set_device_mark(0, rank, 3);
+  tb.dead_device(0, rank, 3, qz::DeadMode::kRandom);
+  for (int i = 0; i < 32; ++i) read_line(tb, i % 4, base + static_cast<uint64_t>(i) * tb.build.num_subch);
+  tb.drain();
+  for (int i = 0; i < 8; ++i) tb.axi.write_bytes(1, (base + static_cast<uint64_t>(i) * tb.build.num_subch) * 64 + 17, {1, 2, 3});
+  tb.drain();
+  for (int i = 0; i < 8; ++i) read_line(tb, 2, base + static_cast<uint64_t>(i) * tb.build.num_subch);
+  tb.drain();
+  tb.check(tb.axi.poison_seen == 0, "poison returned from an erasure-decoded rank");
+}
+
+// A partial write over an uncorrectable line is stored poisoned, and a later mark keeps it poisoned
+TB_TEST(ecc_stored_poison) {
+  if (!tb.start()) return;
+  const uint64_t line = line_at(tb, 0, 0, 2, 1, 0x300, 7);
+  tb.axi.write_line(0, line, line_with_bit(tb, 0, 4, 0x30, false));
+  settle(tb);
+  tb.stuck_cell(line, 0, 4, 0x30, true);
+  tb.axi.write_bytes(1, line * 64 + 40, {0xde, 0xad});
+  settle(tb);
+  tb.check(tb.ref.expect_line(line).poison, "model does not expect stored poison");
+  tb.clear_faults();
+  read_line(tb, 2, line);
+  tb.drain();
+  tb.check(tb.axi.poison_seen > 0, "stored poison not returned");
+  tb.set_device_mark(0, 0, 1);
+  const uint64_t seen = tb.axi.poison_seen;
+  read_line(tb, 3, line);
+  tb.drain();
+  tb.check(tb.axi.poison_seen > seen, "stored poison lost after a device mark");
+
+  // A full-line write replaces the poisoned line
+  tb.axi.write_line(4, line, tb::random_line(tb.rng));
+  tb.drain();
+  read_line(tb, 5, line);
+  tb.drain();
+}
+
+// A host write of exactly the signature reads back as poison
+TB_TEST(ecc_signature_write) {
+  if (!tb.start()) return;
+  tb.axi.write_line(0, 0x90000, qz::Ecc::poison_signature());
+  tb.drain();
+  read_line(tb, 1, 0x90000);
+  tb.drain();
+  tb.check(tb.axi.poison_seen > 0, "signature line did not read as poison");
+}
+
+// A single stuck cell gives a corrected line and sets no device mark; a later flip elsewhere is corrected too
+TB_TEST(ecc_case_a) {
+  if (!tb.start()) return;
+  const uint64_t line_a = line_at(tb, 0, 0, 1, 2, 0x400, 3);
+  const uint64_t line_b = line_at(tb, 0, 0, 5, 0, 0x401, 9);
+  tb.axi.write_line(0, line_a, line_with_bit(tb, 1, 6, 0x04, false));
+  tb.axi.write_line(0, line_b, tb::random_line(tb.rng));
+  settle(tb);
+  tb.stuck_cell(line_a, 1, 6, 0x04, false);
+  read_line(tb, 1, line_a);
+  tb.drain();
+  tb.run(2000);
+  tb.flip_stored(line_b, 3, 11, 0x10);
+  read_line(tb, 2, line_b);
+  read_line(tb, 3, line_a);
+  tb.drain();
+  tb.run(2000);
+  read_line(tb, 2, line_b);
+  read_line(tb, 3, line_a);
+  tb.drain();
+  const uint32_t marks = tb.reg_read(tb::reg::kDevMark);
+  tb.check(marks == 0, "DEV_MARK is 0x%08x after a single stuck cell", marks);
+  tb.check(tb.axi.poison_seen == 0, "poison returned for correctable lines");
+}
+
+// A late RMW read never fills a write-queue slot that now belongs to another line
+TB_TEST(ecc_case_b) {
+  if (!tb.start()) return;
+  no_backpressure(tb);
+  const uint64_t filler = line_at(tb, 0, 0, 0, 0, 0x500, 0);
+  for (int trial = 0; trial < 8 && !tb.stop_requested(); ++trial) {
+    const uint64_t line_a = line_at(tb, 0, 0, 3, 3, 0x600 + trial, 5);
+    const uint64_t line_b = line_at(tb, 0, 0, 6, 2, 0x700 + trial, 6);
+    tb.axi.write_line(0, line_a, tb::random_line(tb.rng));
+    tb.axi.write_line(0, line_b, tb::random_line(tb.rng));
+    settle(tb);
+
+    // Full, draining write queue on the subchannel of A
+    for (int i = 0; i < 80; ++i) tb.axi.write_line(1, filler + static_cast<uint64_t>(i % 64) * tb.build.num_subch, tb::random_line(tb.rng));
+    tb.axi.write_bytes(2, line_a * 64 + 10, {0x11, 0x22, 0x33});
+    const qz::Ddr5Loc loc_a = tb.loc_of(line_a);
+    const int subch = tb.subch_of(line_a);
+    bool seen = tb.wait_for([&] {
+      const qz::PhyOut& out = tb.phy_pins.out[subch];
+      return out.col_valid && !out.col_wr && out.col_rank == loc_a.rank && out.col_bg == loc_a.bg &&
+             out.col_bank == loc_a.bank && out.col_col == loc_a.col;
+    }, 40000, "the RMW read of line A");
+    if (!seen) return;
+    tb.run(static_cast<uint64_t>(trial % 4));
+
+    // Complete A's strobes, then a partial write to B
+    std::vector<uint8_t> rest = tb::random_bytes(tb.rng, 64);
+    tb.axi.write_bytes(3, line_a * 64, rest);
+    tb.axi.write_bytes(4, line_b * 64 + 33, {0x44, 0x55});
+    tb.drain();
+    read_line(tb, 5, line_a);
+    read_line(tb, 6, line_b);
+    tb.drain();
+    tb.progress("ecc_case_b: trial %d done", trial);
+  }
+}
