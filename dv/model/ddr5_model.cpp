@@ -227,6 +227,9 @@ void Ddr5Model::Impl::gap(Ddr5Model& model, int rank, int bg, int bank, const ch
 // Write data
 void Ddr5Model::Impl::write_data(Ddr5Model& model, const PhyOut& out) {
   uint64_t now = model.cycle_;
+  if (writes_due.empty() && !out.wrdata_valid) {
+    return;
+  }
   std::vector<Ddr5WriteDue> due;
   for (auto it = writes_due.begin(); it != writes_due.end();) {
     if (it->cycle <= now) {
@@ -324,6 +327,16 @@ void Ddr5Model::Impl::refresh_rows(Ddr5Model& model, int rank, int index, int ro
     }
   }
   bank.refresh_pointer = (bank.refresh_pointer + uint32_t(rows)) % kDdr5Rows;
+}
+
+void Ddr5Model::Impl::refresh_rank(int rank) {
+  for (auto it = victims.begin(); it != victims.end();) {
+    if (int(it->first >> 21) == rank) {
+      it = victims.erase(it);
+    } else {
+      ++it;
+    }
+  }
 }
 
 void Ddr5Model::Impl::activate_row(Ddr5Model& model, int rank, int index, int row) {
@@ -522,6 +535,17 @@ void Ddr5Model::Impl::row_command(Ddr5Model& model, const PhyOut& out, int64_t p
           gap(model, r, -1, ba, "tREFSBRD", rank.refsb[size_t(i)], pos, t.trefsbrd, "REFsb to REFsb");
         }
       }
+      // A bank index may not see a second REFsb before every other index has
+      // had one, as in JEDEC DDR5. A REFab leaves the set as it is.
+      if (rank.refsb_set & (1u << ba)) {
+        char text[96];
+        std::snprintf(text, sizeof text, "REFsb to bank index %d again before the other bank indexes", ba);
+        model.flag(r, -1, ba, "REFSB_ORDER", text);
+      }
+      rank.refsb_set |= 1u << ba;
+      if (rank.refsb_set == (1u << kDdr5BanksPerGroup) - 1) {
+        rank.refsb_set = 0;
+      }
       rank.refsb[size_t(ba)] = pos;
       count_refresh(model, r, ba);
       for (int g = 0; g < kDdr5BankGroups; ++g) {
@@ -555,9 +579,12 @@ void Ddr5Model::Impl::row_command(Ddr5Model& model, const PhyOut& out, int64_t p
       // The device refreshed itself once per tREFI while in self-refresh. An
       // unknown entry time, as after a power loss, counts as a full tREFW.
       int64_t refreshes = (rank.sre == kDdr5Never) ? kDdr5Rows : (pos - rank.sre) / std::max(1, t.trefi);
-      int64_t rows = std::min<int64_t>(refreshes * kDdr5RowsPerRef, kDdr5Rows);
-      for (int index = 0; index < kDdr5BanksPerRank; ++index) {
-        refresh_rows(model, r, index, int(rows));
+      if (refreshes * kDdr5RowsPerRef >= kDdr5Rows) {
+        refresh_rank(r);
+      } else {
+        for (int index = 0; index < kDdr5BanksPerRank; ++index) {
+          refresh_rows(model, r, index, int(refreshes * kDdr5RowsPerRef));
+        }
       }
       rank.mode = Ddr5RankMode::kActive;
       rank.srx = pos;

@@ -175,7 +175,13 @@ struct Ddr5Config {
   size_t max_kept_violations = 10000;
 };
 
-// One broken rule
+// One broken rule. The rule tag is the JEDEC name of a timing (tRCD, tRP,
+// tRAS, tRC, tRTP, tWR, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tCCD_L_WR,
+// tWTR_S, tWTR_L, tRTW, tRTRS, tRFC, tRFCsb, tREFSBRD, tXP, tXS, tCKSRE,
+// tCPDED, tRDPDEN, tWRPDEN) or one of STATE (bank or rank state), CMD
+// (unknown code or field), WRDATA (write data cycle), REFDEBT, REFPULLIN,
+// REFSB_ORDER (a bank index refreshed twice in one REFsb set) and RH (victim
+// row past the threshold).
 struct Ddr5Violation {
   uint64_t cycle = 0;
   int rank = -1;

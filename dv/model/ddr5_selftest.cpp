@@ -788,6 +788,25 @@ void test_refresh() {
   }
   {
     Bench b;
+    b.row(0, RowCmd::kRefSb, 0, 0, 0);
+    b.row(50, RowCmd::kRefSb, 0, 0, 1);
+    b.row(100, RowCmd::kRefSb, 0, 0, 0);
+    b.run_plan();
+    expect_rule("REFsb to one bank index twice in a set", b, "REFSB_ORDER");
+  }
+  {
+    Bench b;
+    b.row(0, RowCmd::kRefSb, 0, 0, 2);
+    b.row(11, RowCmd::kRefSb, 0, 0, 0);
+    b.row(22, RowCmd::kRefSb, 0, 0, 3);
+    b.row(33, RowCmd::kRefSb, 0, 0, 1);
+    b.row(120, RowCmd::kRefAb);
+    b.row(220, RowCmd::kRefSb, 0, 0, 2);
+    b.run_plan();
+    expect_clean("REFsb set in any order, then REFab", b);
+  }
+  {
+    Bench b;
     b.model.start_refresh_clock();
     for (uint64_t i = 0; i < 5; ++i) {
       b.row(10 + 100 * i, RowCmd::kRefAb);
@@ -882,24 +901,24 @@ void test_row_hammer() {
     config.rh_threshold = 15;
     Bench b(config);
     uint64_t at = hammer(b, 0, 100, 10);
-    for (int i = 0; i < 13; ++i) {
-      b.row(at + 50 * uint64_t(i), RowCmd::kRefSb, 0, 0, 2);
+    for (int i = 0; i < 13 * 4; ++i) {
+      b.row(at + 11 * uint64_t(i), RowCmd::kRefSb, 0, 0, i % 4);
     }
-    hammer(b, at + 700, 100, 10);
+    hammer(b, at + 13 * 44 + 50, 100, 10);
     b.run_plan();
-    expect_clean("REFsb of the bank index clears the victims", b);
+    expect_clean("thirteen REFsb sets clear the victims", b);
   }
   {
     Ddr5Config config = quiet_config();
     config.rh_threshold = 15;
     Bench b(config);
     uint64_t at = hammer(b, 0, 100, 10);
-    for (int i = 0; i < 13; ++i) {
-      b.row(at + 50 * uint64_t(i), RowCmd::kRefSb, 0, 0, 3);
+    for (int i = 0; i < 12 * 4; ++i) {
+      b.row(at + 11 * uint64_t(i), RowCmd::kRefSb, 0, 0, i % 4);
     }
-    hammer(b, at + 700, 100, 10);
+    hammer(b, at + 13 * 44 + 50, 100, 10);
     b.run_plan();
-    expect_rule("REFsb of another bank index leaves the victims", b, "RH");
+    expect_rule("twelve REFsb sets fall short of the victims", b, "RH");
   }
   {
     Ddr5Config config = quiet_config();

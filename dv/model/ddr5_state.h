@@ -44,6 +44,7 @@ struct Ddr5Rank {
 
   int64_t refab = kDdr5Never;
   std::array<int64_t, kDdr5BanksPerGroup> refsb;
+  unsigned refsb_set = 0;
   int64_t sre = kDdr5Never;
   int64_t srx = kDdr5Never;
   int64_t pde = kDdr5Never;
@@ -70,6 +71,7 @@ struct Ddr5Rank {
     rd = wr = kDdr5Never;
     refab = kDdr5Never;
     refsb.fill(kDdr5Never);
+    refsb_set = 0;
     sre = srx = pde = pdx = kDdr5Never;
   }
 };
@@ -138,6 +140,7 @@ struct Ddr5Model::Impl {
   void check_closed(Ddr5Model& model, int rank, int index, int64_t pos, const char* command);
   void count_refresh(Ddr5Model& model, int rank, int bank_index);
   void refresh_rows(Ddr5Model& model, int rank, int index, int rows);
+  void refresh_rank(int rank);
   void activate_row(Ddr5Model& model, int rank, int index, int row);
   void gap(Ddr5Model& model, int rank, int bg, int bank, const char* rule, int64_t earlier,
            int64_t later, int minimum, const char* what);
