@@ -225,7 +225,8 @@ module qz_regs
 
   assign addr = {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
   assign wdata = i_apb_pwdata;
-  assign setup = live_r && i_apb_psel && !i_apb_penable;
+  // Take a setup phase also in the first cycle after reset
+  assign setup = i_apb_psel && !i_apb_penable;
 
   // Commit a write at the end of its access phase unless it was refused
   assign wr_commit = live_r && i_apb_psel && i_apb_penable && i_apb_pwrite && !pslverr_r;
