@@ -6,8 +6,8 @@ module qz_sync #(
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
-    input  logic [WIDTH-1:0] i_data,
-    output logic [WIDTH-1:0] o_data
+    input  logic [WIDTH-1:0] i_async,
+    output logic [WIDTH-1:0] o_sync
 );
 
   // Reset the chain to 0 so that no request is seen while reset is held and
@@ -20,14 +20,14 @@ module qz_sync #(
         stage_r[s] <= '0;
       end
     end else begin
-      stage_r[0] <= i_data;
+      stage_r[0] <= i_async;
       for (int s = 1; s < STAGES; s++) begin
         stage_r[s] <= stage_r[s-1];
       end
     end
   end
 
-  assign o_data = stage_r[STAGES-1];
+  assign o_sync = stage_r[STAGES-1];
 
 `ifndef SYNTHESIS
   initial begin
@@ -37,18 +37,18 @@ module qz_sync #(
   end
 
   a_known_after_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_data))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_sync))
   else $error("synchronizer output unknown");
 
   sequence s_settled;
-    i_rst_n && (i_data == $past(
-        i_data
+    i_rst_n && (i_async == $past(
+        i_async
     ));
   endsequence
 
   property p_delay;
-    @(posedge i_clk) disable iff (!i_rst_n) s_settled [* STAGES] ##1 1'b1 |-> o_data == $past(
-        i_data
+    @(posedge i_clk) disable iff (!i_rst_n) s_settled [* STAGES] ##1 1'b1 |-> o_sync == $past(
+        i_async
     );
   endproperty
 
