@@ -1,0 +1,82 @@
+# Quezon-DMC build and test
+
+TOP := qz_dmc
+BUILD ?= build
+RTL_F := rtl/qz_dmc.f
+SIM_F := rtl/qz_dmc_sim.f
+BUILDS := large small
+PARAMS_large := -GNUM_SUBCH=2 -GNUM_RANKS=2 -GAXI_DATA_W=512
+PARAMS_small := -GNUM_SUBCH=1 -GNUM_RANKS=1 -GAXI_DATA_W=256
+PYTHON ?= python3
+SEED ?= 1
+
+include tools/tools.mk
+
+TB_BUILD := $(BUILD)/tb
+TB_RTL_F := $(SIM_F)
+include dv/tb/tb.mk
+
+.PHONY: all lint lint-verilator lint-slang elab test model clean \
+        test-hmatrix test-ecc test-wq test-sched test-top
+
+all: lint elab test
+
+# Lint each build with Verilator and slang
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@set -e; for build in $(BUILDS); do \
+	  echo "lint: Verilator, $$build build"; \
+	  verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(SIM_F) --top-module $(TOP) \
+	    $(PARAMS_$$build); \
+	done; echo "lint: Verilator clean"
+
+lint-slang:
+	@set -e; for build in $(BUILDS); do \
+	  echo "lint: slang, $$build build"; \
+	  slang -q -f $(SIM_F) --top $(TOP) \
+	    $$(echo "$(PARAMS_$$build)" | sed 's/-G/-G /g'); \
+	done; echo "lint: slang clean"
+
+# Elaborate each build for synthesis
+elab:
+	@set -e; for build in $(BUILDS); do \
+	  echo "elab: $$build build"; \
+	  $(ELAB_CHECK) $(PARAMS_$$build) -f $(RTL_F); \
+	done; echo "elab: both builds clean"
+
+# Self-checking tests; dv/run_suite.sh runs the targets below and adds up their results
+test:
+	@dv/run_suite.sh test-hmatrix test-ecc test-wq test-sched test-top
+
+# Parity-check matrix proof
+$(BUILD)/venv/done:
+	$(PYTHON) -m venv $(BUILD)/venv
+	$(BUILD)/venv/bin/pip install --quiet --disable-pip-version-check galois
+	touch $@
+
+test-hmatrix: $(BUILD)/venv/done
+	$(BUILD)/venv/bin/python dv/ecc/check_hmatrix.py
+
+# Unit testbenches on the simulator
+test-ecc:
+	$(call SIM_RUN,dv/unit/ecc/tb_qz_ecc.f,tb_qz_ecc,$(SEED))
+
+test-wq:
+	$(call SIM_RUN,dv/unit/wq/tb_qz_wq.f,tb_qz_wq,$(SEED))
+
+test-sched:
+	$(call SIM_RUN,dv/unit/sched/tb_qz_sched.f,tb_qz_sched,$(SEED))
+
+# Top-level tests on both builds
+test-top: tb-test
+
+# Protocol models, outside CI
+model:
+	dv/protocol/run_models.sh $(BUILD)/model
+
+clean:
+	rm -rf $(BUILD)
+
+print-tools:
+	@echo $(TEAM_TOOLS)
