@@ -80,3 +80,6 @@ clean:
 
 print-tools:
 	@echo $(TEAM_TOOLS)
+
+# Synthesis and layout, outside CI
+-include syn/syn.mk
