@@ -132,7 +132,7 @@ TB_TEST(ecc_dead_device) {
 TB_TEST(ecc_stored_poison) {
   if (!tb.start()) return;
   const uint64_t line = line_at(tb, 0, 0, 2, 1, 0x300, 7);
-  tb.axi.write_line(0, line, line_with_bit(tb, 0, 4, 0x30, false));
+  tb.axi.write_line(0, line, line_with_bit(tb, 0, 4, 0x30, true));
   settle(tb);
   tb.stuck_cell(line, 0, 4, 0x30, true);
   tb.axi.write_bytes(1, line * 64 + 40, {0xde, 0xad});
