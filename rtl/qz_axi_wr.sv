@@ -213,7 +213,8 @@ module qz_axi_wr
 
   assign o_map_line_addr = {aw_head.addr[AXI_ADDR_W-1:PAGE_W], beat_addr[PAGE_W-1:LINE_OFFSET_W]};
 
-  // W handshake
+  // Keep taking W beats of accepted AWs while acceptance is off, so that every
+  // accepted write completes and the write path can drain to idle.
   assign o_axi_wready = i_rst_n && aw_valid && !tok_full;
   assign w_fire = i_axi_wvalid && o_axi_wready;
   assign aw_pop = w_fire && last_beat;

@@ -132,7 +132,7 @@ module qz_rob
   assign o_free_tag = free_tag_pad[NUM_SUBCH-1:0];
 
   // Count output lines, queued and in flight
-  assign out_used = {1'b0, out_full} + {1'b0, out_valid && !out_full} + {1'b0, inflight_r};
+  assign out_used = {out_full, out_valid && !out_full} + {1'b0, inflight_r};
   assign credit_ok = (out_used <= 2'd1) || ((out_used == 2'd2) && i_line_pop);
 
   // DECERR lines wait until their ID has nothing outstanding
