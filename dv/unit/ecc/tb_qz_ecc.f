@@ -1,0 +1,5 @@
+rtl/qz_pkg.sv
+rtl/qz_ecc_pkg.sv
+rtl/qz_ecc_enc.sv
+rtl/qz_ecc_dec.sv
+dv/unit/ecc/tb_qz_ecc.sv
