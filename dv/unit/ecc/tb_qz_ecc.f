@@ -3,3 +3,4 @@ rtl/qz_ecc_pkg.sv
 rtl/qz_ecc_enc.sv
 rtl/qz_ecc_dec.sv
 dv/unit/ecc/tb_qz_ecc.sv
+dv/unit/ecc/qz_ecc_model.c
