@@ -135,9 +135,6 @@ module qz_rob
   assign out_used = {out_full, out_valid && !out_full} + {1'b0, inflight_r};
   assign credit_ok = (out_used <= 2'd1) || ((out_used == 2'd2) && i_line_pop);
 
-  // DECERR lines wait until their ID has nothing outstanding
-  assign err_fire = i_err_valid && !tail_valid_r[i_err_id] && credit_ok;
-  assign o_err_ready = !tail_valid_r[i_err_id] && credit_ok;
 
   // Pick the next eligible entry round-robin
   assign eligible = busy_r & back_r & pred_done_r;
@@ -161,7 +158,12 @@ module qz_rob
   end
 
   assign pick = pick_high_any ? pick_high : pick_low;
-  assign pick_fire = pick_any && credit_ok && !err_fire;
+  assign pick_fire = pick_any && credit_ok;
+
+  // A DECERR line waits until its ID has nothing outstanding and takes a cycle
+  // with no pick, which keeps the request stage off the RAM read-enable path.
+  assign o_err_ready = !tail_valid_r[i_err_id] && credit_ok && !pick_any;
+  assign err_fire = i_err_valid && o_err_ready;
   assign {pick_subch, pick_tag} = (SUBCH_W + TAG_W)'(pick);
 
   // Link a new entry behind the tail of its ID
