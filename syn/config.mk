@@ -1,0 +1,28 @@
+# Layout of one unit on ASAP7
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = $(PNR_UNIT)
+
+# Netlist and constraints from synthesis
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export VERILOG_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_SDC)
+
+# RAM macros
+export ADDITIONAL_LEFS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Build at the slow corner and sign off at both
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION = 45
+export PLACE_DENSITY = 0.60
+
+export NUM_CORES = 2

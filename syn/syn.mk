@@ -1,0 +1,100 @@
+# Synthesis and layout rules
+
+include tools/synth.mk
+
+SYN_DIR ?= $(BUILD)/syn
+SYN_THREADS ?= 4
+SYN_PATHS ?= 200
+SYN_SDC := syn/qz_dmc.sdc
+SYN_RESET := i_rst_n
+
+# ASAP7 cells at the slow corner, as the stock flow names them
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR := $(PLATFORM_DIR)/lib/NLDM
+ASAP7_LEF_DIR := $(PLATFORM_DIR)/lef
+SYN_CELL_LIBS := \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+SYN_TIE_HIGH := TIEHIx1_ASAP7_75t_R H
+SYN_TIE_LOW := TIELOx1_ASAP7_75t_R L
+SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# RAM macros of the wrappers
+RAM_MACROS := fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 fakeram7_64x256 \
+  fakeram7_128x64 fakeram7_256x32 fakeram7_256x34 fakeram7_256x256 \
+  fakeram7_2048x39 fakeregfile_64x64
+RAM_LIBS := $(foreach macro,$(RAM_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+RAM_LEFS := $(foreach macro,$(RAM_MACROS),$(ASAP7_LEF_DIR)/$(macro).lef)
+
+# The macros' Liberty files are in nanoseconds, so they are read after the cells
+SYN_LIBS = $(SYN_CELL_LIBS) $(RAM_LIBS)
+SYN_LEFS = $(ASAP7_LEF_DIR)/asap7_tech_1x_201209.lef \
+  $(ASAP7_LEF_DIR)/asap7sc7p5t_28_R_1x_220121a.lef $(RAM_LEFS)
+
+# Units that are synthesized alone
+SYN_UNITS := qz_wq qz_sched qz_rob qz_axi_wr qz_axi_rd qz_fe qz_ecc_dec qz_ecc_enc \
+  qz_regs qz_rq qz_phy_if qz_subch
+SYN_PACKAGES := rtl/qz_pkg.sv rtl/qz_ecc_pkg.sv
+SYN_BUILDS := large small
+
+.PHONY: synth synth-check synth-unit synth-units $(addprefix synth-,$(SYN_BUILDS)) \
+        pnr pnr-check
+
+synth-check:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@for lib in $(SYN_LIBS) $(SYN_LEFS); do \
+	  test -f $$lib || { echo "synth: missing $$lib"; exit 1; }; \
+	done
+	@for tool in $(SYN_TOOLS); do \
+	  command -v $$tool > /dev/null || { echo "synth: $$tool is not on the path"; exit 1; }; \
+	done
+
+# Run one synthesis into $(4), print its figures and failing paths
+define syn_one
+	@echo "synth: $(1) $(3)"
+	@mkdir -p $(4)
+	@( $(call SYN_RUN,$(1),$(2),$(3),$(abspath $(4))) 2>&1; echo $$? > $(4)/status ) \
+	  | tee $(4)/synth.log | grep --line-buffered '^synth:'
+	@test "$$(cat $(4)/status)" = 0 || { tail -20 $(4)/synth.log; echo "synth: $(1) failed"; exit 1; }
+	@$(call SYN_ESTIMATE,$(4)/synth.log)
+	@$(call SYN_PATH_TABLE,$(4)/synth.log) > $(4)/paths.txt
+	@echo "synth: worst paths of $(1) in $(4)/paths.txt"; head -11 $(4)/paths.txt
+endef
+
+# Whole design, both builds
+synth: $(addprefix synth-,$(SYN_BUILDS))
+
+$(addprefix synth-,$(SYN_BUILDS)): synth-%: synth-check
+	$(call syn_one,$(TOP),-f $(RTL_F),$(patsubst -G%,%,$(PARAMS_$*)),$(SYN_DIR)/$(TOP)_$*)
+
+# One unit, with its package and the modules that it instantiates
+synth-unit: synth-check
+	@test -n "$(UNIT)" || { echo "synth: give UNIT=name"; exit 1; }
+	@test -f rtl/$(UNIT).sv || { echo "synth: no rtl/$(UNIT).sv"; exit 1; }
+	$(call syn_one,$(UNIT),$(SYN_PACKAGES) rtl/$(UNIT).sv -y rtl,,$(SYN_DIR)/$(UNIT))
+
+# Every unit in the list; one that is missing or fails is reported and counts as a failure
+synth-units:
+	@failed=""; for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "synth: not synthesized:$$failed"; exit 1; }
+
+# Layout of one unit from its synthesized netlist, to global route
+PNR_UNIT ?= qz_wq
+PNR_TARGET ?= grt
+PNR_DIR = $(SYN_DIR)/pnr_$(PNR_UNIT)
+
+pnr-check: synth-check
+	@test -f $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v || \
+	  { echo "pnr: no netlist, run make synth-unit UNIT=$(PNR_UNIT) first"; exit 1; }
+
+pnr: pnr-check
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr: $(PNR_UNIT) to $(PNR_TARGET) in $(PNR_DIR)"
+	+$(call PNR_RUN,syn/config.mk,$(PNR_DIR),$(PNR_TARGET)) \
+	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(abspath $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v) \
+	  PNR_SDC=$(abspath $(SYN_SDC)) RAM_MACROS="$(RAM_MACROS)"
