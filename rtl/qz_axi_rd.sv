@@ -60,7 +60,9 @@ module qz_axi_rd
     input  logic                                  i_line_poison,
     input  logic                                  i_line_decerr,
     input  line_data_t                            i_line_data,
-    output logic                                  o_line_pop
+    output logic                                  o_line_pop,
+
+    output logic o_idle
 );
 
   localparam int STRB_W = AXI_DATA_W / 8;
@@ -315,6 +317,7 @@ module qz_axi_rd
   end
 
   assign o_rd_valid = rd_valid_r;
+  assign o_idle = !ar_valid && !s1_valid_r && (rd_valid_r == '0);
   assign o_rd_line = rd_line_r;
 
   // R beats of the head line

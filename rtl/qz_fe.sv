@@ -16,6 +16,7 @@ module qz_fe
     input  logic     i_accept,
     input  map_cfg_t i_map_cfg,
     output logic     o_wr_idle,
+    output logic     o_rd_idle,
     output logic     o_persist_line,
 
     // AW
@@ -129,6 +130,8 @@ module qz_fe
   logic                                    line_decerr;
   line_data_t                              line_data;
   logic                                    line_pop;
+  logic                                    rd_path_idle;
+  logic                                    rob_idle;
 
   // Address maps
   qz_addr_map #(
@@ -240,7 +243,8 @@ module qz_fe
       .i_line_poison  (line_poison),
       .i_line_decerr  (line_decerr),
       .i_line_data    (line_data),
-      .o_line_pop     (line_pop)
+      .o_line_pop     (line_pop),
+      .o_idle         (rd_path_idle)
   );
 
   // Reorder buffer
@@ -269,8 +273,11 @@ module qz_fe
       .o_line_poison(line_poison),
       .o_line_decerr(line_decerr),
       .o_line_data  (line_data),
-      .i_line_pop   (line_pop)
+      .i_line_pop   (line_pop),
+      .o_idle       (rob_idle)
   );
+
+  assign o_rd_idle = rd_path_idle && rob_idle;
 
 `ifndef SYNTHESIS
   a_ready_low_in_reset :
@@ -282,6 +289,11 @@ module qz_fe
   a_idle_means_no_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_idle |-> o_wr_valid == '0)
   else $error("write path idle while offering a line");
+
+  a_rd_idle_means_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_idle |-> o_rd_valid == '0 && !o_axi_rvalid)
+  else $error("read path idle while a read is pending");
 `endif
 
 endmodule

@@ -36,7 +36,9 @@ module qz_rob
     output logic                      o_line_poison,
     output logic                      o_line_decerr,
     output line_data_t                o_line_data,
-    input  logic                      i_line_pop
+    input  logic                      i_line_pop,
+
+    output logic o_idle
 );
 
   localparam int NUM_TAGS = RQ_DEPTH;
@@ -320,6 +322,8 @@ module qz_rob
   assign o_line_poison = out_head.poison;
   assign o_line_decerr = out_head.decerr;
   assign o_line_data = out_head.data;
+
+  assign o_idle = (busy_r == '0) && !inflight_r && !out_valid;
 
 `ifndef SYNTHESIS
   // Sequence numbers per ID, for the order check only
