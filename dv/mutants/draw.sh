@@ -1,12 +1,13 @@
 #!/usr/bin/env bash
 # Draw mutant lines from the RTL
 #
-# Usage: draw.sh [--rev REV] [--seed TEXT] [--control N] [--data N]
+# Usage: draw.sh [--rev REV] [--seed TEXT] [--control N] [--data N] [--only REGEX]
 #
-# Reads the RTL as committed at REV (HEAD by default), draws N control and N
-# data-path lines with shuf from a seeded byte stream, picks one operator of
-# operators.txt for each line and adds the rows to mutants.tsv. Existing rows
-# are never changed, and a line already in the table is not drawn again.
+# Reads the RTL files committed at REV (HEAD by default), or those of them
+# whose path matches REGEX, draws N control and N data-path lines with shuf
+# from a seeded byte stream, picks one operator of operators.txt for each line
+# and adds the rows to mutants.tsv. Existing rows are never changed, and a line
+# already in the table is not drawn again.
 
 set -euo pipefail
 
@@ -19,6 +20,7 @@ rev=HEAD
 seed="quezon-dmc mutants 1"
 control_count=15
 data_count=15
+only=.
 
 while [[ $# -gt 0 ]]; do
   case "$1" in
@@ -26,6 +28,7 @@ while [[ $# -gt 0 ]]; do
     --seed) seed=$2; shift 2 ;;
     --control) control_count=$2; shift 2 ;;
     --data) data_count=$2; shift 2 ;;
+    --only) only=$2; shift 2 ;;
     *) echo "draw: unknown option $1" >&2; exit 2 ;;
   esac
 done
@@ -228,7 +231,7 @@ test_for_unit() {
 commit=$(git -C "$repo" rev-parse --verify "$rev^{commit}")
 mkdir -p "$work/rtl"
 git -C "$repo" ls-tree --name-only "$commit" rtl/ | grep -E '^rtl/qz_[a-z0-9_]+\.sv$' |
-  grep -vE '^rtl/(qz_pkg|qz_ecc_pkg)\.sv$' >"$work/files.txt"
+  grep -vE '^rtl/(qz_pkg|qz_ecc_pkg)\.sv$' | { grep -E -- "$only" || true; } >"$work/files.txt"
 while read -r file; do
   git -C "$repo" show "$commit:$file" >"$work/$file"
 done <"$work/files.txt"
@@ -238,6 +241,12 @@ echo "draw: $(wc -l <"$work/files.txt") RTL files at ${commit:0:12}"
 python3 "$work/lines.py" scan "$operators" "$work" <"$work/files.txt" >"$work/candidates.tsv"
 echo "draw: $(wc -l <"$work/candidates.tsv") candidate lines," \
   "$(awk -F'\t' '$5 == "control"' "$work/candidates.tsv" | wc -l) of them control"
+
+# Refuse a seed that has drawn before
+if [[ -f "$table" ]] && grep -qF "with seed \"$seed\"" "$table"; then
+  echo "draw: seed \"$seed\" has drawn rows already, give a new one with --seed" >&2
+  exit 1
+fi
 
 # Leave out lines that are already in the table
 : >"$work/taken.txt"
@@ -272,7 +281,7 @@ if [[ ! -f "$table" ]]; then
 fi
 
 # Pick an operator for each line and add its row
-echo "# Drawn from commit $commit with seed \"$seed\"" >>"$table"
+echo "# Drawn from commit $commit with seed \"$seed\"$([[ $only == . ]] || echo ", files matching $only")" >>"$table"
 next_id=$((rows + 1))
 while read -r key; do
   file=$(awk -F'\t' -v key="$key" '$1 == key {print $2}' "$work/candidates.tsv")
