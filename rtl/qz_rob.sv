@@ -111,7 +111,7 @@ module qz_rob
   logic                                    out_valid;
   logic       [            1:0]            out_used;
 
-  // Split an entry index into subchannel and tag
+  // Join subchannel and tag into an entry index
   function automatic logic [ENTRY_W-1:0] entry_of(logic [SUBCH_W-1:0] subch, logic [TAG_W-1:0] tag);
     entry_of = ENTRY_W'({subch, tag});
   endfunction
@@ -133,12 +133,14 @@ module qz_rob
   assign o_free_valid = free_valid_pad[NUM_SUBCH-1:0];
   assign o_free_tag = free_tag_pad[NUM_SUBCH-1:0];
 
-  // Count output lines, queued and in flight
+  // Count output lines, queued and in flight. A line leaving in this cycle frees
+  // its slot at once, which keeps a single-ID stream at one line per cycle with
+  // two output entries, at the cost of a path from RREADY to the RAM read enable.
   assign out_used = {out_full, out_valid && !out_full} + {1'b0, inflight_r};
   assign credit_ok = (out_used <= 2'd1) || ((out_used == 2'd2) && i_line_pop);
 
-
-  // Pick the next eligible entry round-robin
+  // Pick the next eligible entry round-robin. Lines of different IDs interleave
+  // line by line in this order, and the beats of one line always leave together.
   assign eligible = busy_r & back_r & pred_done_r;
   assign above_last = ~((NUM_ENTRIES'(2) << last_pick_r) - 1'b1);
 
@@ -161,12 +163,12 @@ module qz_rob
 
   assign pick = pick_high_any ? pick_high : pick_low;
   assign pick_fire = pick_any && credit_ok;
+  assign {pick_subch, pick_tag} = (SUBCH_W + TAG_W)'(pick);
 
   // A DECERR line waits until its ID has nothing outstanding and takes a cycle
   // with no pick, which keeps the request stage off the RAM read-enable path.
   assign o_err_ready = !tail_valid_r[i_err_id] && credit_ok && !pick_any;
   assign err_fire = i_err_valid && o_err_ready;
-  assign {pick_subch, pick_tag} = (SUBCH_W + TAG_W)'(pick);
 
   // Link a new entry behind the tail of its ID
   assign alloc_entry = entry_of(i_alloc_subch, free_tag_pad[i_alloc_subch]);
