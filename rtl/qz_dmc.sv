@@ -1,0 +1,315 @@
+// Quezon-DMC top level
+
+module qz_dmc
+  import qz_pkg::*;
+#(
+    parameter int NUM_SUBCH  = 2,
+    parameter int NUM_RANKS  = 2,
+    parameter int AXI_DATA_W = 512,
+    parameter int AXI_ID_W   = 6,
+    localparam int STRB_W    = AXI_DATA_W / 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // AXI write address
+    input  logic                  i_axi_awvalid,
+    output logic                  o_axi_awready,
+    input  logic [  AXI_ID_W-1:0] i_axi_awid,
+    input  logic [AXI_ADDR_W-1:0] i_axi_awaddr,
+    input  logic [ AXI_LEN_W-1:0] i_axi_awlen,
+    input  logic [           2:0] i_axi_awsize,
+    input  logic [           1:0] i_axi_awburst,
+    input  logic                  i_axi_awlock,
+    input  logic [           3:0] i_axi_awcache,
+    input  logic [           2:0] i_axi_awprot,
+    input  logic [           3:0] i_axi_awqos,
+    input  logic [           0:0] i_axi_awuser,
+
+    // AXI write data
+    input  logic                  i_axi_wvalid,
+    output logic                  o_axi_wready,
+    input  logic [AXI_DATA_W-1:0] i_axi_wdata,
+    input  logic [    STRB_W-1:0] i_axi_wstrb,
+    input  logic                  i_axi_wlast,
+
+    // AXI write response
+    output logic                o_axi_bvalid,
+    input  logic                i_axi_bready,
+    output logic [AXI_ID_W-1:0] o_axi_bid,
+    output logic [         1:0] o_axi_bresp,
+
+    // AXI read address
+    input  logic                  i_axi_arvalid,
+    output logic                  o_axi_arready,
+    input  logic [  AXI_ID_W-1:0] i_axi_arid,
+    input  logic [AXI_ADDR_W-1:0] i_axi_araddr,
+    input  logic [ AXI_LEN_W-1:0] i_axi_arlen,
+    input  logic [           2:0] i_axi_arsize,
+    input  logic [           1:0] i_axi_arburst,
+    input  logic                  i_axi_arlock,
+    input  logic [           3:0] i_axi_arcache,
+    input  logic [           2:0] i_axi_arprot,
+    input  logic [           3:0] i_axi_arqos,
+
+    // AXI read data
+    output logic                  o_axi_rvalid,
+    input  logic                  i_axi_rready,
+    output logic [  AXI_ID_W-1:0] o_axi_rid,
+    output logic [AXI_DATA_W-1:0] o_axi_rdata,
+    output logic [           1:0] o_axi_rresp,
+    output logic                  o_axi_rlast,
+    output logic [           0:0] o_axi_ruser,
+
+    // APB
+    input  logic                  i_apb_psel,
+    input  logic                  i_apb_penable,
+    input  logic                  i_apb_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [APB_DATA_W-1:0] i_apb_pwdata,
+    output logic                  o_apb_pready,
+    output logic [APB_DATA_W-1:0] o_apb_prdata,
+    output logic                  o_apb_pslverr,
+
+    output logic o_irq,
+
+    // ADR
+    input  logic i_adr_req,
+    output logic o_adr_done,
+
+    // PHY
+    input  logic                                      i_phy_init_done,
+    output logic [NUM_SUBCH-1:0]                      o_phy_row_valid,
+    output logic [NUM_SUBCH-1:0][               3:0] o_phy_row_cmd,
+    output logic [NUM_SUBCH-1:0][        RANK_W-1:0] o_phy_row_rank,
+    output logic [NUM_SUBCH-1:0][          BG_W-1:0] o_phy_row_bg,
+    output logic [NUM_SUBCH-1:0][        BANK_W-1:0] o_phy_row_bank,
+    output logic [NUM_SUBCH-1:0][         ROW_W-1:0] o_phy_row_row,
+    output logic [NUM_SUBCH-1:0]                      o_phy_col_valid,
+    output logic [NUM_SUBCH-1:0]                      o_phy_col_wr,
+    output logic [NUM_SUBCH-1:0]                      o_phy_col_ap,
+    output logic [NUM_SUBCH-1:0][        RANK_W-1:0] o_phy_col_rank,
+    output logic [NUM_SUBCH-1:0][          BG_W-1:0] o_phy_col_bg,
+    output logic [NUM_SUBCH-1:0][        BANK_W-1:0] o_phy_col_bank,
+    output logic [NUM_SUBCH-1:0][         COL_W-1:0] o_phy_col_col,
+    output logic [NUM_SUBCH-1:0]                      o_phy_wrdata_valid,
+    output logic [NUM_SUBCH-1:0][    PHY_DATA_W-1:0] o_phy_wrdata,
+    input  logic [NUM_SUBCH-1:0]                      i_phy_rddata_valid,
+    input  logic [NUM_SUBCH-1:0][    PHY_DATA_W-1:0] i_phy_rddata
+);
+
+  // Configuration
+  timing_t timing;
+  sched_cfg_t sched_cfg;
+  map_cfg_t map_cfg;
+  logic enable;
+  start_mode_e start_mode;
+  dev_mark_t [NUM_SUBCH-1:0][NUM_RANKS-1:0] dev_mark;
+  status_t status;
+
+  // Front end to subchannels
+  logic [NUM_SUBCH-1:0] wr_valid;
+  logic [NUM_SUBCH-1:0] wr_ready;
+  wr_line_t [NUM_SUBCH-1:0] wr_line;
+  logic [NUM_SUBCH-1:0] rd_valid;
+  logic [NUM_SUBCH-1:0] rd_ready;
+  rd_line_t [NUM_SUBCH-1:0] rd_line;
+  logic [NUM_SUBCH-1:0] ret_valid;
+  rd_ret_t [NUM_SUBCH-1:0] ret;
+
+  // Subchannel status
+  logic [NUM_SUBCH-1:0] subch_running;
+  logic [NUM_SUBCH-1:0] subch_idle;
+  logic [NUM_SUBCH-1:0] log_valid;
+  log_rec_t [NUM_SUBCH-1:0] log_rec;
+
+  logic adr_req;
+  logic fe_accept;
+  logic fe_wr_idle;
+  logic fe_rd_idle;
+  logic persist_line;
+  logic [NUM_SUBCH-1:0] persist_lines;
+
+  // Settings of the power-down, scrub and row-hammer units, which are not built
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [15:0] pd_idle;
+  logic [31:0] scrub_interval;
+  logic [15:0] rh_threshold;
+  logic [31:0] rh_window;
+  logic [15:0][32:0] rh_remap;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Synchronize the ADR request
+  qz_sync #(
+      .WIDTH (1),
+      .STAGES(2)
+  ) u_adr_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(i_adr_req),
+      .o_sync (adr_req)
+  );
+
+  // Registers
+  qz_regs #(
+      .NUM_SUBCH (NUM_SUBCH),
+      .NUM_RANKS (NUM_RANKS),
+      .AXI_DATA_W(AXI_DATA_W),
+      .AXI_ID_W  (AXI_ID_W)
+  ) u_regs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_apb_psel    (i_apb_psel),
+      .i_apb_penable (i_apb_penable),
+      .i_apb_pwrite  (i_apb_pwrite),
+      .i_apb_paddr   (i_apb_paddr),
+      .i_apb_pwdata  (i_apb_pwdata),
+      .o_apb_pready  (o_apb_pready),
+      .o_apb_prdata  (o_apb_prdata),
+      .o_apb_pslverr (o_apb_pslverr),
+      .o_timing      (timing),
+      .o_sched_cfg   (sched_cfg),
+      .o_map_cfg     (map_cfg),
+      .o_enable      (enable),
+      .o_start_mode  (start_mode),
+      .o_dev_mark    (dev_mark),
+      .o_pd_idle     (pd_idle),
+      .o_scrub_interval(scrub_interval),
+      .o_rh_threshold(rh_threshold),
+      .o_rh_window   (rh_window),
+      .o_rh_remap    (rh_remap),
+      .i_status      (status),
+      .i_log_valid   (log_valid),
+      .i_log_rec     (log_rec),
+      .i_persist_line(persist_lines),
+      .i_adr_done    (o_adr_done),
+      .o_irq         (o_irq)
+  );
+
+  // Count persistent lines once, on the first subchannel's input
+  always_comb begin
+    persist_lines = '0;
+    persist_lines[0] = persist_line;
+  end
+
+  // Accept host requests only while every subchannel runs and no ADR is pending
+  assign fe_accept = enable && (&subch_running) && !adr_req;
+
+  // ADR drain is not built, so done never rises
+  assign o_adr_done = 1'b0;
+
+  assign status.running = &subch_running;
+  assign status.init_done = i_phy_init_done;
+  assign status.idle = fe_wr_idle && fe_rd_idle && (&subch_idle);
+  assign status.adr_active = adr_req;
+  assign status.adr_done = o_adr_done;
+
+  // AXI front end
+  qz_fe #(
+      .NUM_SUBCH (NUM_SUBCH),
+      .NUM_RANKS (NUM_RANKS),
+      .AXI_DATA_W(AXI_DATA_W),
+      .AXI_ID_W  (AXI_ID_W)
+  ) u_fe (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_accept      (fe_accept),
+      .i_map_cfg     (map_cfg),
+      .o_wr_idle     (fe_wr_idle),
+      .o_rd_idle     (fe_rd_idle),
+      .o_persist_line(persist_line),
+      .i_axi_awvalid (i_axi_awvalid),
+      .o_axi_awready (o_axi_awready),
+      .i_axi_awid    (i_axi_awid),
+      .i_axi_awaddr  (i_axi_awaddr),
+      .i_axi_awlen   (i_axi_awlen),
+      .i_axi_awsize  (i_axi_awsize),
+      .i_axi_awburst (i_axi_awburst),
+      .i_axi_awlock  (i_axi_awlock),
+      .i_axi_awcache (i_axi_awcache),
+      .i_axi_awprot  (i_axi_awprot),
+      .i_axi_awqos   (i_axi_awqos),
+      .i_axi_awuser  (i_axi_awuser),
+      .i_axi_wvalid  (i_axi_wvalid),
+      .o_axi_wready  (o_axi_wready),
+      .i_axi_wdata   (i_axi_wdata),
+      .i_axi_wstrb   (i_axi_wstrb),
+      .i_axi_wlast   (i_axi_wlast),
+      .o_axi_bvalid  (o_axi_bvalid),
+      .i_axi_bready  (i_axi_bready),
+      .o_axi_bid     (o_axi_bid),
+      .o_axi_bresp   (o_axi_bresp),
+      .i_axi_arvalid (i_axi_arvalid),
+      .o_axi_arready (o_axi_arready),
+      .i_axi_arid    (i_axi_arid),
+      .i_axi_araddr  (i_axi_araddr),
+      .i_axi_arlen   (i_axi_arlen),
+      .i_axi_arsize  (i_axi_arsize),
+      .i_axi_arburst (i_axi_arburst),
+      .i_axi_arlock  (i_axi_arlock),
+      .i_axi_arcache (i_axi_arcache),
+      .i_axi_arprot  (i_axi_arprot),
+      .i_axi_arqos   (i_axi_arqos),
+      .o_axi_rvalid  (o_axi_rvalid),
+      .i_axi_rready  (i_axi_rready),
+      .o_axi_rid     (o_axi_rid),
+      .o_axi_rdata   (o_axi_rdata),
+      .o_axi_rresp   (o_axi_rresp),
+      .o_axi_rlast   (o_axi_rlast),
+      .o_axi_ruser   (o_axi_ruser),
+      .o_wr_valid    (wr_valid),
+      .i_wr_ready    (wr_ready),
+      .o_wr_line     (wr_line),
+      .o_rd_valid    (rd_valid),
+      .i_rd_ready    (rd_ready),
+      .o_rd_line     (rd_line),
+      .i_ret_valid   (ret_valid),
+      .i_ret         (ret)
+  );
+
+  // Subchannels
+  for (genvar subch = 0; subch < NUM_SUBCH; subch++) begin : g_subch
+    qz_subch #(
+        .NUM_RANKS(NUM_RANKS)
+    ) u_subch (
+        .i_clk             (i_clk),
+        .i_rst_n           (i_rst_n),
+        .i_timing          (timing),
+        .i_sched_cfg       (sched_cfg),
+        .i_enable          (enable),
+        .i_start_mode      (start_mode),
+        .i_phy_init_done   (i_phy_init_done),
+        .i_dev_mark        (dev_mark[subch]),
+        .o_running         (subch_running[subch]),
+        .o_idle            (subch_idle[subch]),
+        .o_log_valid       (log_valid[subch]),
+        .o_log_rec         (log_rec[subch]),
+        .i_wr_valid        (wr_valid[subch]),
+        .o_wr_ready        (wr_ready[subch]),
+        .i_wr_line         (wr_line[subch]),
+        .i_rd_valid        (rd_valid[subch]),
+        .o_rd_ready        (rd_ready[subch]),
+        .i_rd_line         (rd_line[subch]),
+        .o_ret_valid       (ret_valid[subch]),
+        .o_ret             (ret[subch]),
+        .o_phy_row_valid   (o_phy_row_valid[subch]),
+        .o_phy_row_cmd     (o_phy_row_cmd[subch]),
+        .o_phy_row_rank    (o_phy_row_rank[subch]),
+        .o_phy_row_bg      (o_phy_row_bg[subch]),
+        .o_phy_row_bank    (o_phy_row_bank[subch]),
+        .o_phy_row_row     (o_phy_row_row[subch]),
+        .o_phy_col_valid   (o_phy_col_valid[subch]),
+        .o_phy_col_wr      (o_phy_col_wr[subch]),
+        .o_phy_col_ap      (o_phy_col_ap[subch]),
+        .o_phy_col_rank    (o_phy_col_rank[subch]),
+        .o_phy_col_bg      (o_phy_col_bg[subch]),
+        .o_phy_col_bank    (o_phy_col_bank[subch]),
+        .o_phy_col_col     (o_phy_col_col[subch]),
+        .o_phy_wrdata_valid(o_phy_wrdata_valid[subch]),
+        .o_phy_wrdata      (o_phy_wrdata[subch]),
+        .i_phy_rddata_valid(i_phy_rddata_valid[subch]),
+        .i_phy_rddata      (i_phy_rddata[subch])
+    );
+  end
+
+endmodule

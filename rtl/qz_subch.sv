@@ -1,0 +1,289 @@
+// Quezon-DMC subchannel
+
+module qz_subch
+  import qz_pkg::*;
+#(
+    parameter int NUM_RANKS = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Configuration
+    input timing_t                    i_timing,
+    input sched_cfg_t                 i_sched_cfg,
+    input logic                       i_enable,
+    input start_mode_e                i_start_mode,
+    input logic                       i_phy_init_done,
+    input dev_mark_t  [NUM_RANKS-1:0] i_dev_mark,
+
+    // Status
+    output logic     o_running,
+    output logic     o_idle,
+    output logic     o_log_valid,
+    output log_rec_t o_log_rec,
+
+    // Front end
+    input  logic     i_wr_valid,
+    output logic     o_wr_ready,
+    input  wr_line_t i_wr_line,
+    input  logic     i_rd_valid,
+    output logic     o_rd_ready,
+    input  rd_line_t i_rd_line,
+    output logic     o_ret_valid,
+    output rd_ret_t  o_ret,
+
+    // PHY
+    output logic                  o_phy_row_valid,
+    output logic [           3:0] o_phy_row_cmd,
+    output logic [    RANK_W-1:0] o_phy_row_rank,
+    output logic [      BG_W-1:0] o_phy_row_bg,
+    output logic [    BANK_W-1:0] o_phy_row_bank,
+    output logic [     ROW_W-1:0] o_phy_row_row,
+    output logic                  o_phy_col_valid,
+    output logic                  o_phy_col_wr,
+    output logic                  o_phy_col_ap,
+    output logic [    RANK_W-1:0] o_phy_col_rank,
+    output logic [      BG_W-1:0] o_phy_col_bg,
+    output logic [    BANK_W-1:0] o_phy_col_bank,
+    output logic [     COL_W-1:0] o_phy_col_col,
+    output logic                  o_phy_wrdata_valid,
+    output logic [PHY_DATA_W-1:0] o_phy_wrdata,
+    input  logic                  i_phy_rddata_valid,
+    input  logic [PHY_DATA_W-1:0] i_phy_rddata
+);
+
+  // Bank state and eligibility
+  bank_state_t [NUM_BANK_IDX-1:0] bank_state;
+  logic [NUM_BANK_IDX-1:0] can_act;
+  logic [NUM_BANK_IDX-1:0] can_pre;
+  logic [NUM_BANK_IDX-1:0] can_rd;
+  logic [NUM_BANK_IDX-1:0] can_wr;
+  logic [NUM_BANK_IDX-1:0] bank_has_hit;
+  logic row_bcast_valid;
+  row_issue_t row_bcast;
+  logic write_mode;
+
+  // Candidates and takes
+  col_cand_t rd_col_cand;
+  row_cand_t rd_row_cand;
+  col_cand_t wr_col_cand;
+  col_cand_t rmw_col_cand;
+  row_cand_t wq_row_cand;
+  logic rd_col_take;
+  logic rd_row_take;
+  logic wr_col_take;
+  logic rmw_col_take;
+  logic wq_row_take;
+
+  // Queue status
+  logic [NUM_BANK_IDX-1:0] rq_hit_any;
+  logic [NUM_BANK_IDX-1:0] rq_hit_multi;
+  logic [NUM_BANK_IDX-1:0] wq_hit_any;
+  logic [NUM_BANK_IDX-1:0] wq_hit_multi;
+  logic [QUEUE_CNT_W-1:0] rq_dram_reads;
+  logic rq_starved;
+  logic rq_empty;
+  logic [QUEUE_CNT_W-1:0] wq_count;
+  logic wq_aged;
+  logic wq_empty;
+
+  // Lookup and forward
+  logic lookup_valid;
+  dram_addr_t lookup_addr;
+  logic lookup_hit;
+  logic [WQ_IDX_W-1:0] lookup_slot;
+  logic [WQ_DEPTH-1:0] fwd_ok;
+  logic fwd_req_valid;
+  logic fwd_req_ready;
+  logic [WQ_IDX_W-1:0] fwd_req_slot;
+  logic [TAG_W-1:0] fwd_req_tag;
+  logic fwd_ret_valid;
+  logic [TAG_W-1:0] fwd_ret_tag;
+  logic fwd_ret_poison;
+  line_data_t fwd_ret_data;
+
+  // Issue, write data and decoded lines
+  row_issue_t row_issue;
+  col_issue_t col_issue;
+  logic rd_credit_ok;
+  logic init_done;
+  logic wr_data_valid;
+  wr_data_t wr_data;
+  logic dec_valid;
+  dec_line_t dec_line;
+
+  // Read queue
+  qz_rq u_rq (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sched_cfg     (i_sched_cfg),
+      .i_rd_valid      (i_rd_valid),
+      .o_rd_ready      (o_rd_ready),
+      .i_rd_line       (i_rd_line),
+      .o_lookup_valid  (lookup_valid),
+      .o_lookup_addr   (lookup_addr),
+      .i_lookup_hit    (lookup_hit),
+      .i_lookup_slot   (lookup_slot),
+      .i_fwd_ok        (fwd_ok),
+      .o_fwd_req_valid (fwd_req_valid),
+      .i_fwd_req_ready (fwd_req_ready),
+      .o_fwd_req_slot  (fwd_req_slot),
+      .o_fwd_req_tag   (fwd_req_tag),
+      .i_fwd_ret_valid (fwd_ret_valid),
+      .i_fwd_ret_tag   (fwd_ret_tag),
+      .i_fwd_ret_poison(fwd_ret_poison),
+      .i_fwd_ret_data  (fwd_ret_data),
+      .i_bank_state    (bank_state),
+      .i_can_act       (can_act),
+      .i_can_pre       (can_pre),
+      .i_can_rd        (can_rd),
+      .i_bank_has_hit  (bank_has_hit),
+      .i_row_bcast_valid(row_bcast_valid),
+      .i_row_bcast     (row_bcast),
+      .o_rd_col_cand   (rd_col_cand),
+      .i_rd_col_take   (rd_col_take),
+      .o_rd_row_cand   (rd_row_cand),
+      .i_rd_row_take   (rd_row_take),
+      .o_hit_any       (rq_hit_any),
+      .o_hit_multi     (rq_hit_multi),
+      .o_dram_pending  (rq_dram_reads),
+      .o_starved       (rq_starved),
+      .o_empty         (rq_empty),
+      .i_dec_valid     (dec_valid),
+      .i_dec_line      (dec_line),
+      .o_ret_valid     (o_ret_valid),
+      .o_ret           (o_ret)
+  );
+
+  // Write queue
+  qz_wq u_wq (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_sched_cfg      (i_sched_cfg),
+      .i_wr_valid       (i_wr_valid),
+      .o_wr_ready       (o_wr_ready),
+      .i_wr_line        (i_wr_line),
+      .i_lookup_valid   (lookup_valid),
+      .i_lookup_addr    (lookup_addr),
+      .o_lookup_hit     (lookup_hit),
+      .o_lookup_slot    (lookup_slot),
+      .o_fwd_ok         (fwd_ok),
+      .i_fwd_req_valid  (fwd_req_valid),
+      .o_fwd_req_ready  (fwd_req_ready),
+      .i_fwd_req_slot   (fwd_req_slot),
+      .i_fwd_req_tag    (fwd_req_tag),
+      .o_fwd_ret_valid  (fwd_ret_valid),
+      .o_fwd_ret_tag    (fwd_ret_tag),
+      .o_fwd_ret_poison (fwd_ret_poison),
+      .o_fwd_ret_data   (fwd_ret_data),
+      .i_bank_state     (bank_state),
+      .i_can_act        (can_act),
+      .i_can_pre        (can_pre),
+      .i_can_rd         (can_rd),
+      .i_can_wr         (can_wr),
+      .i_bank_has_hit   (bank_has_hit),
+      .i_row_bcast_valid(row_bcast_valid),
+      .i_row_bcast      (row_bcast),
+      .i_write_mode     (write_mode),
+      .o_wr_col_cand    (wr_col_cand),
+      .i_wr_col_take    (wr_col_take),
+      .o_rmw_col_cand   (rmw_col_cand),
+      .i_rmw_col_take   (rmw_col_take),
+      .o_wq_row_cand    (wq_row_cand),
+      .i_wq_row_take    (wq_row_take),
+      .o_wr_data_valid  (wr_data_valid),
+      .o_wr_data        (wr_data),
+      .i_dec_valid      (dec_valid),
+      .i_dec_line       (dec_line),
+      .o_count          (wq_count),
+      .o_aged           (wq_aged),
+      .o_hit_any        (wq_hit_any),
+      .o_hit_multi      (wq_hit_multi),
+      .o_empty          (wq_empty)
+  );
+
+  // Scheduler with bank timing and refresh
+  qz_sched #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_sched (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_timing         (i_timing),
+      .i_cfg            (i_sched_cfg),
+      .i_enable         (i_enable),
+      .i_start_mode     (i_start_mode),
+      .i_phy_init_done  (init_done),
+      .o_running        (o_running),
+      .i_rd_col_cand    (rd_col_cand),
+      .i_rd_row_cand    (rd_row_cand),
+      .i_wr_col_cand    (wr_col_cand),
+      .i_rmw_col_cand   (rmw_col_cand),
+      .i_wq_row_cand    (wq_row_cand),
+      .o_rd_col_take    (rd_col_take),
+      .o_rd_row_take    (rd_row_take),
+      .o_wr_col_take    (wr_col_take),
+      .o_rmw_col_take   (rmw_col_take),
+      .o_wq_row_take    (wq_row_take),
+      .i_rq_hit_any     (rq_hit_any),
+      .i_rq_hit_multi   (rq_hit_multi),
+      .i_wq_hit_any     (wq_hit_any),
+      .i_wq_hit_multi   (wq_hit_multi),
+      .o_bank_has_hit   (bank_has_hit),
+      .i_rq_dram_reads  (rq_dram_reads),
+      .i_rq_starved     (rq_starved),
+      .i_wq_occupancy   (wq_count),
+      .i_wq_aged        (wq_aged),
+      .o_write_mode     (write_mode),
+      .o_bank_state     (bank_state),
+      .o_can_act        (can_act),
+      .o_can_pre        (can_pre),
+      .o_can_rd         (can_rd),
+      .o_can_wr         (can_wr),
+      .o_row_bcast_valid(row_bcast_valid),
+      .o_row_bcast      (row_bcast),
+      .i_rd_credit_ok   (rd_credit_ok),
+      .o_row_issue      (row_issue),
+      .o_col_issue      (col_issue)
+  );
+
+  // PHY interface with ECC
+  qz_phy_if #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_phy_if (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_timing          (i_timing),
+      .i_dev_mark        (i_dev_mark),
+      .i_phy_init_done   (i_phy_init_done),
+      .o_init_done       (init_done),
+      .i_row_issue       (row_issue),
+      .i_col_issue       (col_issue),
+      .i_wr_data_valid   (wr_data_valid),
+      .i_wr_data         (wr_data),
+      .o_rd_credit_ok    (rd_credit_ok),
+      .o_dec_valid       (dec_valid),
+      .o_dec_line        (dec_line),
+      .o_log_valid       (o_log_valid),
+      .o_log_rec         (o_log_rec),
+      .o_phy_row_valid   (o_phy_row_valid),
+      .o_phy_row_cmd     (o_phy_row_cmd),
+      .o_phy_row_rank    (o_phy_row_rank),
+      .o_phy_row_bg      (o_phy_row_bg),
+      .o_phy_row_bank    (o_phy_row_bank),
+      .o_phy_row_row     (o_phy_row_row),
+      .o_phy_col_valid   (o_phy_col_valid),
+      .o_phy_col_wr      (o_phy_col_wr),
+      .o_phy_col_ap      (o_phy_col_ap),
+      .o_phy_col_rank    (o_phy_col_rank),
+      .o_phy_col_bg      (o_phy_col_bg),
+      .o_phy_col_bank    (o_phy_col_bank),
+      .o_phy_col_col     (o_phy_col_col),
+      .o_phy_wrdata_valid(o_phy_wrdata_valid),
+      .o_phy_wrdata      (o_phy_wrdata),
+      .i_phy_rddata_valid(i_phy_rddata_valid),
+      .i_phy_rddata      (i_phy_rddata)
+  );
+
+  assign o_idle = rq_empty && wq_empty;
+
+endmodule
