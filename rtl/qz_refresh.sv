@@ -33,6 +33,8 @@ module qz_refresh
   debt_t debt_nxt;
   logic [BANK_W-1:0] index_r;
   logic [BANK_W-1:0] index_nxt;
+  logic started_r;
+  logic started_nxt;
 
   debt_t postpone_limit;
   debt_t pullin_floor;
@@ -75,15 +77,28 @@ module qz_refresh
     end
   end
 
+  // Hold a refresh from its precharge to its REF
+  always_comb begin
+    started_nxt = started_r;
+    if (i_take) begin
+      started_nxt = !ref_taken;
+    end
+    if (!i_enable) begin
+      started_nxt = 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       interval_r <= '0;
       debt_r     <= '0;
       index_r    <= '0;
+      started_r  <= 1'b0;
     end else begin
       interval_r <= interval_nxt;
       debt_r     <= debt_nxt;
       index_r    <= index_nxt;
+      started_r  <= started_nxt;
     end
   end
 
@@ -95,7 +110,7 @@ module qz_refresh
   assign owed = (debt_r > debt_t'(0));
   assign o_forced = i_enable && owed && (debt_r >= postpone_limit);
   assign pull_ok = (debt_r > pullin_floor);
-  assign o_req_valid = o_forced || (i_enable && !i_busy && pull_ok);
+  assign o_req_valid = o_forced || started_r || (i_enable && !i_busy && pull_ok);
   assign o_req_index = index_r;
 
   always_comb begin
@@ -107,10 +122,16 @@ module qz_refresh
   end
 
   // Reserve the banks of a forced refresh
+  // A refresh that has precharged its banks also keeps them, because an ACT
+  // between its PRE and REF would cost the precharge and can repeat forever.
+  logic reserve;
+
+  assign reserve = o_forced || started_r;
+
   always_comb begin
-    o_reserve_rank  = o_forced && !i_samebank;
+    o_reserve_rank  = reserve && !i_samebank;
     o_reserve_index = '0;
-    if (o_forced && i_samebank) begin
+    if (reserve && i_samebank) begin
       o_reserve_index[index_r] = 1'b1;
     end
   end
@@ -130,8 +151,12 @@ module qz_refresh
 
   a_reserve_forced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_reserve_rank || (o_reserve_index != '0)) |-> o_forced)
-  else $error("banks reserved without a forced refresh");
+      (o_reserve_rank || (o_reserve_index != '0)) |-> o_forced || started_r)
+  else $error("banks reserved without a forced or started refresh");
+
+  a_started_settles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r && i_take |-> ref_taken)
+  else $error("second precharge step of one refresh");
 `endif
 
 endmodule

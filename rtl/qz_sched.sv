@@ -80,6 +80,8 @@ module qz_sched
 
   localparam int RANK_SEL_W = (NUM_RANKS > 1) ? $clog2(NUM_RANKS) : 1;
   localparam int FORCE_WAIT_W = TIMING_W + 4;
+  localparam int QUIET_W = 4;
+  localparam int FRESH_CYCLES = 3;
 
   // Only the bank fields of an address are read
   /* verilator lint_off UNUSEDSIGNAL */
@@ -239,14 +241,38 @@ module qz_sched
   assign o_bank_has_hit = bank_has_hit_r;
 
   // Find ranks with queued work
+  // A rank counts as idle only after some quiet cycles, because a queue shows
+  // no candidate while its entries wait on timing.
+  logic [NUM_RANKS-1:0] rank_wanted;
+  logic [NUM_RANKS-1:0] rank_host_cmd;
+  logic [NUM_RANKS-1:0][QUIET_W-1:0] rank_quiet_r;
+  logic [NUM_RANKS-1:0][QUIET_W-1:0] rank_quiet_nxt;
+
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      rank_busy[r] = (|bank_has_hit_r[r*BANKS_PER_RANK+:BANKS_PER_RANK]) ||
+      rank_wanted[r] = (|bank_has_hit_r[r*BANKS_PER_RANK+:BANKS_PER_RANK]) ||
           (i_rd_col_cand.valid && (i_rd_col_cand.addr.rank == RANK_W'(r))) ||
           (i_rd_row_cand.valid && (i_rd_row_cand.addr.rank == RANK_W'(r))) ||
           (i_wr_col_cand.valid && (i_wr_col_cand.addr.rank == RANK_W'(r))) ||
           (i_rmw_col_cand.valid && (i_rmw_col_cand.addr.rank == RANK_W'(r))) ||
           (i_wq_row_cand.valid && (i_wq_row_cand.addr.rank == RANK_W'(r)));
+      rank_host_cmd[r] = (o_col_issue.valid && (o_col_issue.rank == RANK_W'(r))) ||
+          ((o_rd_row_take || o_wq_row_take) && (o_row_issue.rank == RANK_W'(r)));
+      rank_quiet_nxt[r] = rank_quiet_r[r];
+      if (rank_wanted[r] || rank_host_cmd[r]) begin
+        rank_quiet_nxt[r] = '0;
+      end else if (rank_quiet_r[r] != '1) begin
+        rank_quiet_nxt[r] = rank_quiet_r[r] + 1'b1;
+      end
+      rank_busy[r] = rank_wanted[r] || (rank_quiet_r[r] != '1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rank_quiet_r <= '0;
+    end else begin
+      rank_quiet_r <= rank_quiet_nxt;
     end
   end
 
@@ -383,14 +409,46 @@ module qz_sched
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Hold off host precharges of a bank for a few cycles after its ACT
+  // The queues see new row hits only through the registered bank_has_hit, so a
+  // precharge picked just after an ACT would close the row before its hits show.
+  logic [FRESH_CYCLES-1:0] fresh_valid_r;
+  bank_idx_t [FRESH_CYCLES-1:0] fresh_bank_r;
+  logic [NUM_BANK_IDX-1:0] fresh;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_valid_r <= '0;
+    end else begin
+      fresh_valid_r <= {fresh_valid_r[FRESH_CYCLES-2:0], (o_row_issue.cmd == ROW_ACT)};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fresh_bank_r <= {
+      fresh_bank_r[FRESH_CYCLES-2:0], {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank}
+    };
+  end
+
+  always_comb begin
+    fresh = '0;
+    for (int k = 0; k < FRESH_CYCLES; k++) begin
+      if (fresh_valid_r[k]) begin
+        fresh[fresh_bank_r[k]] = 1'b1;
+      end
+    end
+  end
+
+  logic [NUM_BANK_IDX-1:0] host_can_pre;
   logic rd_row_ok;
   logic wq_row_ok;
 
+  assign host_can_pre = o_can_pre & ~fresh;
   assign rd_row_ok = serving && (!write_mode_r || i_rd_row_cand.urgent) && row_cand_ok(
-      i_rd_row_cand, o_can_act, o_can_pre, o_col_issue.valid, col_bank
+      i_rd_row_cand, o_can_act, host_can_pre, o_col_issue.valid, col_bank
   );
   assign wq_row_ok = serving && row_cand_ok(
-      i_wq_row_cand, o_can_act, o_can_pre, o_col_issue.valid, col_bank
+      i_wq_row_cand, o_can_act, host_can_pre, o_col_issue.valid, col_bank
   );
 
   // Check refresh requests against this cycle's column command
@@ -428,6 +486,8 @@ module qz_sched
         row_rank = RANK_SEL_W'(r);
       end
     end
+    // A starved read goes first so that an urgent RMW cannot keep reopening
+    // a bank that the older read has to precharge
     if (!write_mode_r) begin
       if (wq_row_ok) begin
         row_sel = ROW_SEL_WQ;
@@ -438,11 +498,17 @@ module qz_sched
       if (wq_row_ok && i_wq_row_cand.urgent) begin
         row_sel = ROW_SEL_WQ;
       end
+      if (rd_row_ok && i_rd_row_cand.urgent) begin
+        row_sel = ROW_SEL_RD;
+      end
     end else begin
+      if (wq_row_ok) begin
+        row_sel = ROW_SEL_WQ;
+      end
       if (rd_row_ok) begin
         row_sel = ROW_SEL_RD;
       end
-      if (wq_row_ok) begin
+      if (wq_row_ok && i_wq_row_cand.urgent) begin
         row_sel = ROW_SEL_WQ;
       end
     end

@@ -1,0 +1,6 @@
+rtl/qz_pkg.sv
+rtl/qz_rank_timing.sv
+rtl/qz_bank_timing.sv
+rtl/qz_refresh.sv
+rtl/qz_sched.sv
+dv/unit/sched/tb_sched.sv

@@ -1,0 +1,1061 @@
+// Scheduler unit testbench
+
+module tb_sched;
+  import qz_pkg::*;
+
+  localparam int NUM_RANKS = 2;
+  localparam int SLOTS = 16;
+  localparam int NUM_TESTS = 12;
+  localparam longint NEVER = -64'sd1000000000;
+  localparam int DRAIN_LIMIT = 400000;
+  localparam longint WATCHDOG_CYCLES = 64'd20000000;
+  localparam int PROGRESS_EVERY = 20000;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Design under test
+  timing_t timing;
+  sched_cfg_t cfg;
+  logic enable;
+  start_mode_e start_mode;
+  logic phy_init_done;
+  logic running;
+  col_cand_t rd_col_cand;
+  row_cand_t rd_row_cand;
+  col_cand_t wr_col_cand;
+  col_cand_t rmw_col_cand;
+  row_cand_t wq_row_cand;
+  logic rd_col_take;
+  logic rd_row_take;
+  logic wr_col_take;
+  logic rmw_col_take;
+  logic wq_row_take;
+  logic [NUM_BANK_IDX-1:0] rq_hit_any;
+  logic [NUM_BANK_IDX-1:0] rq_hit_multi;
+  logic [NUM_BANK_IDX-1:0] wq_hit_any;
+  logic [NUM_BANK_IDX-1:0] wq_hit_multi;
+  logic [NUM_BANK_IDX-1:0] bank_has_hit;
+  logic [QUEUE_CNT_W-1:0] rq_dram_reads;
+  logic rq_starved;
+  logic [QUEUE_CNT_W-1:0] wq_occupancy;
+  logic wq_aged;
+  logic write_mode;
+  bank_state_t [NUM_BANK_IDX-1:0] bank_state;
+  logic [NUM_BANK_IDX-1:0] can_act;
+  logic [NUM_BANK_IDX-1:0] can_pre;
+  logic [NUM_BANK_IDX-1:0] can_rd;
+  logic [NUM_BANK_IDX-1:0] can_wr;
+  logic row_bcast_valid;
+  row_issue_t row_bcast;
+  logic rd_credit_ok;
+  row_issue_t row_issue;
+  col_issue_t col_issue;
+
+  qz_sched #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_timing         (timing),
+      .i_cfg            (cfg),
+      .i_enable         (enable),
+      .i_start_mode     (start_mode),
+      .i_phy_init_done  (phy_init_done),
+      .o_running        (running),
+      .i_rd_col_cand    (rd_col_cand),
+      .i_rd_row_cand    (rd_row_cand),
+      .i_wr_col_cand    (wr_col_cand),
+      .i_rmw_col_cand   (rmw_col_cand),
+      .i_wq_row_cand    (wq_row_cand),
+      .o_rd_col_take    (rd_col_take),
+      .o_rd_row_take    (rd_row_take),
+      .o_wr_col_take    (wr_col_take),
+      .o_rmw_col_take   (rmw_col_take),
+      .o_wq_row_take    (wq_row_take),
+      .i_rq_hit_any     (rq_hit_any),
+      .i_rq_hit_multi   (rq_hit_multi),
+      .i_wq_hit_any     (wq_hit_any),
+      .i_wq_hit_multi   (wq_hit_multi),
+      .o_bank_has_hit   (bank_has_hit),
+      .i_rq_dram_reads  (rq_dram_reads),
+      .i_rq_starved     (rq_starved),
+      .i_wq_occupancy   (wq_occupancy),
+      .i_wq_aged        (wq_aged),
+      .o_write_mode     (write_mode),
+      .o_bank_state     (bank_state),
+      .o_can_act        (can_act),
+      .o_can_pre        (can_pre),
+      .o_can_rd         (can_rd),
+      .o_can_wr         (can_wr),
+      .o_row_bcast_valid(row_bcast_valid),
+      .o_row_bcast      (row_bcast),
+      .i_rd_credit_ok   (rd_credit_ok),
+      .o_row_issue      (row_issue),
+      .o_col_issue      (col_issue)
+  );
+
+  // Random numbers, the same in every simulator
+  int unsigned rng_state;
+
+  function automatic int unsigned rand_next();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 17);
+    rng_state = rng_state ^ (rng_state << 5);
+    return rng_state;
+  endfunction
+
+  function automatic int rand_range(input int low, input int high);
+    return low + int'(rand_next() % $unsigned(high - low + 1));
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return rand_range(0, 99) < percent;
+  endfunction
+
+  // Test settings
+  typedef struct {
+    int unsigned seed;
+    string name;
+    int timing_style;
+    bit samebank;
+    bit resume;
+    bit one_index;
+    int rd_rate;
+    int wr_rate;
+    int partial_rate;
+    int traffic_cycles;
+  } test_t;
+
+  test_t test;
+  int errors;
+  int passed;
+  int failed;
+  longint cycle;
+  longint total_cycles;
+  bit active;
+  bit traffic_on;
+  longint first_run_cycle;
+  int hot_index;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors <= 10) begin
+      $display("ERROR cycle %0d: %s", cycle, message);
+    end
+  endtask
+
+  // Queue stand-ins
+  typedef struct {
+    bit valid;
+    int rank;
+    int bg;
+    int bank;
+    int row;
+    int col;
+    longint born;
+    bit partial;
+    bit rmw_sent;
+    longint rmw_ready_at;
+    bit urgent;
+  } entry_t;
+
+  entry_t rq[SLOTS];
+  entry_t wq[SLOTS];
+  int rows_pool[NUM_BANK_IDX][3];
+  int generated;
+  int completed;
+
+  function automatic int bank_index(input int rank, input int bg, input int bank);
+    return rank * BANKS_PER_RANK + bg * BANKS_PER_BG + bank;
+  endfunction
+
+  function automatic bit row_hit(input entry_t e);
+    int b;
+    b = bank_index(e.rank, e.bg, e.bank);
+    return bank_state[b].open && (int'(bank_state[b].row) == e.row);
+  endfunction
+
+  function automatic dram_addr_t addr_of(input entry_t e);
+    dram_addr_t a;
+    a.rank = RANK_W'(e.rank);
+    a.bg = BG_W'(e.bg);
+    a.bank = BANK_W'(e.bank);
+    a.row = ROW_W'(e.row);
+    a.col = COL_W'(e.col);
+    return a;
+  endfunction
+
+  function automatic void new_entry(output entry_t e, input bit is_write);
+    e.valid = 1'b1;
+    e.rank = rand_range(0, NUM_RANKS - 1);
+    e.bg = rand_range(0, NUM_BG - 1);
+    e.bank = test.one_index ? hot_index : rand_range(0, BANKS_PER_BG - 1);
+    e.row = rows_pool[bank_index(e.rank, e.bg, e.bank)][rand_range(0, 2)];
+    e.col = rand_range(0, (1 << COL_W) - 1);
+    e.born = cycle;
+    e.partial = is_write && chance(test.partial_rate);
+    e.rmw_sent = 1'b0;
+    e.rmw_ready_at = 0;
+    e.urgent = e.partial && chance(30);
+  endfunction
+
+  // Independent timing checker, all times in DRAM clocks
+  typedef struct {
+    bit open;
+    int row;
+    longint t_act;
+    longint t_rd;
+    longint t_wr;
+    longint t_pre;
+    longint ap_until;
+  } chk_bank_t;
+
+  typedef struct {
+    bit in_sr;
+    longint t_sre;
+    longint t_srx;
+    longint t_refab;
+    longint t_refsb[BANKS_PER_BG];
+    longint t_refsb_any;
+    longint act_hist[4];
+    int act_count;
+    longint t_act_bg[NUM_BG];
+    longint t_rd_bg[NUM_BG];
+    longint t_wr_bg[NUM_BG];
+    longint t_rd_any;
+    longint t_wr_any;
+    int refsb_count;
+    int debt;
+    int interval_count;
+  } chk_rank_t;
+
+  chk_bank_t cb[NUM_BANK_IDX];
+  chk_rank_t cr[NUM_RANKS];
+
+  // Minimum distance in DRAM clocks that a register value guarantees
+  function automatic longint min_clocks(input int value, input bit earlier_col,
+                                        input bit later_col);
+    longint n;
+    n = 4 * longint'(value);
+    if (!earlier_col && later_col) n = n + 2;
+    if (earlier_col && !later_col) n = n - 2;
+    return n;
+  endfunction
+
+  task automatic need(input string rule, input longint later, input longint earlier,
+                      input int value, input bit earlier_col, input bit later_col);
+    if (later - earlier < min_clocks(value, earlier_col, later_col)) begin
+      fail($sformatf("%s violated: %0d DRAM clocks apart, register %0d", rule, later - earlier,
+                     value));
+    end
+  endtask
+
+  task automatic chk_reset(input bit resume);
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      cb[b].open = 1'b0;
+      cb[b].row = 0;
+      cb[b].t_act = NEVER;
+      cb[b].t_rd = NEVER;
+      cb[b].t_wr = NEVER;
+      cb[b].t_pre = NEVER;
+      cb[b].ap_until = NEVER;
+    end
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      cr[r].in_sr = resume;
+      cr[r].t_sre = NEVER;
+      cr[r].t_srx = NEVER;
+      cr[r].t_refab = NEVER;
+      for (int i = 0; i < BANKS_PER_BG; i++) cr[r].t_refsb[i] = NEVER;
+      cr[r].t_refsb_any = NEVER;
+      for (int k = 0; k < 4; k++) cr[r].act_hist[k] = NEVER;
+      cr[r].act_count = 0;
+      for (int g = 0; g < NUM_BG; g++) begin
+        cr[r].t_act_bg[g] = NEVER;
+        cr[r].t_rd_bg[g]  = NEVER;
+        cr[r].t_wr_bg[g]  = NEVER;
+      end
+      cr[r].t_rd_any = NEVER;
+      cr[r].t_wr_any = NEVER;
+      cr[r].refsb_count = 0;
+      cr[r].debt = 0;
+      cr[r].interval_count = 0;
+    end
+  endtask
+
+  // Every command needs a rank out of self-refresh and past its exit time
+  task automatic rank_awake(input int r, input longint d, input bit is_col);
+    if (cr[r].in_sr) fail($sformatf("command to rank %0d in self-refresh", r));
+    need("tXS", d, cr[r].t_srx, int'(timing.xs), 1'b0, is_col);
+  endtask
+
+  task automatic close_by_pre(input int b, input longint d, input string kind);
+    if (cb[b].open) begin
+      need({kind, " tRAS"}, d, cb[b].t_act, int'(timing.ras), 1'b0, 1'b0);
+      need({kind, " tRTP"}, d, cb[b].t_rd, int'(timing.rtp), 1'b1, 1'b0);
+      need({kind, " tWR"}, d, cb[b].t_wr, int'(timing.wr), 1'b1, 1'b0);
+      cb[b].open  = 1'b0;
+      cb[b].t_pre = d;
+    end else if (cb[b].ap_until >= d) begin
+      fail($sformatf("%s to bank %0d before its auto-precharge", kind, b));
+    end
+  endtask
+
+  task automatic refresh_ready(input int b, input longint d, input string kind);
+    if (cb[b].open) fail($sformatf("%s with bank %0d open", kind, b));
+    need({kind, " tRP"}, d, cb[b].t_pre, int'(timing.rp), 1'b0, 1'b0);
+  endtask
+
+  task automatic check_row(input row_issue_t ri, input longint c);
+    longint d;
+    int r;
+    int b;
+    d = 4 * c;
+    r = int'(ri.rank);
+    b = bank_index(r, int'(ri.bg), int'(ri.bank));
+    if (r >= NUM_RANKS) begin
+      fail("row command to an absent rank");
+      return;
+    end
+    if (first_run_cycle < 0 && ri.cmd != ROW_SRX) begin
+      fail($sformatf("row command %s before running", ri.cmd.name()));
+    end
+    case (ri.cmd)
+      ROW_ACT: begin
+        rank_awake(r, d, 1'b0);
+        if (cb[b].open) fail($sformatf("ACT to open bank %0d", b));
+        need("tRP", d, cb[b].t_pre, int'(timing.rp), 1'b0, 1'b0);
+        need("tRC", d, cb[b].t_act, int'(timing.rc), 1'b0, 1'b0);
+        for (int g = 0; g < NUM_BG; g++) begin
+          need((g == int'(ri.bg)) ? "tRRD_L" : "tRRD_S", d, cr[r].t_act_bg[g],
+               int'((g == int'(ri.bg)) ? timing.rrd_l : timing.rrd_s), 1'b0, 1'b0);
+        end
+        need("tFAW", d, cr[r].act_hist[3], int'(timing.faw), 1'b0, 1'b0);
+        need("tRFC", d, cr[r].t_refab, int'(timing.rfc), 1'b0, 1'b0);
+        for (int i = 0; i < BANKS_PER_BG; i++) begin
+          if (i == int'(ri.bank)) need("tRFCsb", d, cr[r].t_refsb[i], int'(timing.rfcsb), 1'b0, 1'b0);
+          else need("tREFSBRD", d, cr[r].t_refsb[i], int'(timing.refsbrd), 1'b0, 1'b0);
+        end
+        cb[b].open = 1'b1;
+        cb[b].row = int'(ri.row);
+        cb[b].t_act = d;
+        for (int k = 3; k > 0; k--) cr[r].act_hist[k] = cr[r].act_hist[k-1];
+        cr[r].act_hist[0] = d;
+        cr[r].t_act_bg[ri.bg] = d;
+      end
+      ROW_PRE: begin
+        rank_awake(r, d, 1'b0);
+        if (!cb[b].open) fail($sformatf("PRE to closed bank %0d", b));
+        close_by_pre(b, d, "PRE");
+      end
+      ROW_PRESB: begin
+        rank_awake(r, d, 1'b0);
+        for (int g = 0; g < NUM_BG; g++) close_by_pre(bank_index(r, g, int'(ri.bank)), d, "PREsb");
+      end
+      ROW_PREAB: begin
+        rank_awake(r, d, 1'b0);
+        for (int k = 0; k < BANKS_PER_RANK; k++) close_by_pre(r * BANKS_PER_RANK + k, d, "PREab");
+      end
+      ROW_REFAB: begin
+        rank_awake(r, d, 1'b0);
+        for (int k = 0; k < BANKS_PER_RANK; k++) refresh_ready(r * BANKS_PER_RANK + k, d, "REFab");
+        need("tRFC", d, cr[r].t_refab, int'(timing.rfc), 1'b0, 1'b0);
+        if (cfg.ref_samebank) fail("REFab in same-bank mode");
+        cr[r].t_refab = d;
+        cr[r].debt--;
+      end
+      ROW_REFSB: begin
+        rank_awake(r, d, 1'b0);
+        for (int g = 0; g < NUM_BG; g++) refresh_ready(bank_index(r, g, int'(ri.bank)), d, "REFsb");
+        need("tRFC", d, cr[r].t_refab, int'(timing.rfc), 1'b0, 1'b0);
+        need("tREFSBRD", d, cr[r].t_refsb_any, int'(timing.refsbrd), 1'b0, 1'b0);
+        if (!cfg.ref_samebank) fail("REFsb in all-bank mode");
+        if (int'(ri.bank) != cr[r].refsb_count % BANKS_PER_BG) begin
+          fail($sformatf("REFsb to bank index %0d out of turn", ri.bank));
+        end
+        cr[r].refsb_count++;
+        if (cr[r].refsb_count % BANKS_PER_BG == 0) cr[r].debt--;
+        cr[r].t_refsb[ri.bank] = d;
+        cr[r].t_refsb_any = d;
+      end
+      ROW_SRE: begin
+        rank_awake(r, d, 1'b0);
+        for (int k = 0; k < BANKS_PER_RANK; k++) refresh_ready(r * BANKS_PER_RANK + k, d, "SRE");
+        cr[r].in_sr = 1'b1;
+        cr[r].t_sre = d;
+      end
+      ROW_SRX: begin
+        if (!cr[r].in_sr) fail($sformatf("SRX to rank %0d outside self-refresh", r));
+        need("tCKSRE", d, cr[r].t_sre, int'(timing.cksre), 1'b0, 1'b0);
+        cr[r].in_sr = 1'b0;
+        cr[r].t_srx = d;
+      end
+      default: begin
+        fail($sformatf("unexpected row command %0d", ri.cmd));
+      end
+    endcase
+  endtask
+
+  task automatic check_col(input col_issue_t ci, input row_issue_t ri, input longint c,
+                           input int entry_row);
+    longint d;
+    int r;
+    int g;
+    int b;
+    d = 4 * c + 2;
+    r = int'(ci.rank);
+    g = int'(ci.bg);
+    b = bank_index(r, g, int'(ci.bank));
+    if (r >= NUM_RANKS) begin
+      fail("column command to an absent rank");
+      return;
+    end
+    rank_awake(r, d, 1'b1);
+
+    // Same-cycle exclusions
+    if ((ri.cmd == ROW_ACT || ri.cmd == ROW_PRE) &&
+        (bank_index(int'(ri.rank), int'(ri.bg), int'(ri.bank)) == b)) begin
+      fail("row and column command to one bank in one cycle");
+    end
+    if ((ri.cmd == ROW_PRESB || ri.cmd == ROW_REFSB) && (int'(ri.rank) == r) &&
+        (ri.bank == ci.bank)) begin
+      fail("column command to a bank index that takes PREsb or REFsb");
+    end
+    if ((ri.cmd == ROW_PREAB || ri.cmd == ROW_REFAB || ri.cmd == ROW_SRE || ri.cmd == ROW_PDE) &&
+        (int'(ri.rank) == r)) begin
+      fail("column command to a rank that takes a rank-wide command");
+    end
+
+    if (!cb[b].open) begin
+      fail($sformatf("%s to closed bank %0d", ci.cmd.name(), b));
+    end else if (cb[b].row != entry_row) begin
+      fail($sformatf("%s to bank %0d reaches row %0d, wanted %0d", ci.cmd.name(), b, cb[b].row,
+                     entry_row));
+    end
+    need("tRCD", d, cb[b].t_act, int'(timing.rcd), 1'b0, 1'b1);
+
+    if (ci.cmd == COL_RD) begin
+      for (int h = 0; h < NUM_BG; h++) begin
+        need((h == g) ? "tCCD_L" : "tCCD_S", d, cr[r].t_rd_bg[h],
+             int'((h == g) ? timing.ccd_l : timing.ccd_s), 1'b1, 1'b1);
+        need((h == g) ? "tWTR_L" : "tWTR_S", d, cr[r].t_wr_bg[h],
+             int'((h == g) ? timing.wtr_l : timing.wtr_s), 1'b1, 1'b1);
+      end
+      for (int q = 0; q < NUM_RANKS; q++) begin
+        if (q != r) begin
+          need("tRTRS RD-RD", d, cr[q].t_rd_any, int'(timing.rtrs), 1'b1, 1'b1);
+          need("tRTRS WR-RD", d, cr[q].t_wr_any, int'(timing.rtrs), 1'b1, 1'b1);
+        end
+      end
+      cr[r].t_rd_bg[g] = d;
+      cr[r].t_rd_any = d;
+      cb[b].t_rd = d;
+    end else begin
+      for (int h = 0; h < NUM_BG; h++) begin
+        need((h == g) ? "tCCD_L_WR" : "tCCD_S", d, cr[r].t_wr_bg[h],
+             int'((h == g) ? timing.ccd_l_wr : timing.ccd_s), 1'b1, 1'b1);
+      end
+      for (int q = 0; q < NUM_RANKS; q++) begin
+        need("tRTW", d, cr[q].t_rd_any, int'(timing.rtw), 1'b1, 1'b1);
+        if (q != r) need("tRTRS WR-WR", d, cr[q].t_wr_any, int'(timing.rtrs), 1'b1, 1'b1);
+      end
+      cr[r].t_wr_bg[g] = d;
+      cr[r].t_wr_any = d;
+      cb[b].t_wr = d;
+    end
+
+    // Auto-precharge acts as a PRE at the earliest cycle tRTP or tWR and tRAS allow
+    if (ci.ap && cb[b].open) begin
+      longint pre_cycle;
+      longint p;
+      if (ci.cmd == COL_RD) begin
+        pre_cycle = c + longint'(timing.rtp);
+        if (cb[b].t_act / 4 + longint'(timing.ras) > pre_cycle) begin
+          pre_cycle = cb[b].t_act / 4 + longint'(timing.ras);
+        end
+      end else begin
+        pre_cycle = c + longint'(timing.wr);
+      end
+      p = 4 * pre_cycle;
+      need("auto-precharge tRAS", p, cb[b].t_act, int'(timing.ras), 1'b0, 1'b0);
+      need("auto-precharge tRTP", p, cb[b].t_rd, int'(timing.rtp), 1'b1, 1'b0);
+      need("auto-precharge tWR", p, cb[b].t_wr, int'(timing.wr), 1'b1, 1'b0);
+      cb[b].open = 1'b0;
+      cb[b].t_pre = p;
+      cb[b].ap_until = p;
+    end
+  endtask
+
+  // Refresh debt, counted from the first running cycle
+  task automatic check_debt();
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (cr[r].debt > int'(cfg.ref_postpone) + 1) begin
+        fail($sformatf("rank %0d refresh debt %0d past the limit %0d", r, cr[r].debt,
+                       cfg.ref_postpone));
+      end
+      if (cr[r].debt < -int'(cfg.ref_pullin)) begin
+        fail($sformatf("rank %0d refresh pulled in to debt %0d", r, cr[r].debt));
+      end
+    end
+  endtask
+
+  // Candidate registers of the queue stand-ins
+  col_cand_t rd_col_nxt;
+  row_cand_t rd_row_nxt;
+  col_cand_t wr_col_nxt;
+  col_cand_t rmw_col_nxt;
+  row_cand_t wq_row_nxt;
+  logic [NUM_BANK_IDX-1:0] rq_hit_any_nxt;
+  logic [NUM_BANK_IDX-1:0] rq_hit_multi_nxt;
+  logic [NUM_BANK_IDX-1:0] wq_hit_any_nxt;
+  logic [NUM_BANK_IDX-1:0] wq_hit_multi_nxt;
+  logic [QUEUE_CNT_W-1:0] rq_dram_reads_nxt;
+  logic rq_starved_nxt;
+  logic [QUEUE_CNT_W-1:0] wq_occupancy_nxt;
+  logic wq_aged_nxt;
+  logic rd_credit_nxt;
+
+  function automatic bit wq_needs_dram(input entry_t e);
+    return e.valid && !(e.partial && e.rmw_sent);
+  endfunction
+
+  // Check that a take issues exactly its candidate
+  task automatic check_takes(output int col_row);
+    int takes;
+    col_row = -1;
+    takes = int'(rd_col_take) + int'(wr_col_take) + int'(rmw_col_take);
+    if (takes > 1) fail("two column takes");
+    if (col_issue.valid != (takes == 1)) fail("column command without exactly one take");
+    if (rd_col_take) begin
+      if (!rd_col_cand.valid || col_issue.cmd != COL_RD || col_issue.src != SRC_HOST ||
+          col_issue.idx != rd_col_cand.idx || col_issue.col != rd_col_cand.addr.col ||
+          {col_issue.rank, col_issue.bg, col_issue.bank} !=
+          {rd_col_cand.addr.rank, rd_col_cand.addr.bg, rd_col_cand.addr.bank}) begin
+        fail("RD does not match its candidate");
+      end
+      if (write_mode) fail("host RD in write mode");
+      if (!rd_credit_ok) fail("RD without read credit");
+      col_row = rq[rd_col_cand.idx].row;
+    end
+    if (rmw_col_take) begin
+      if (!rmw_col_cand.valid || col_issue.cmd != COL_RD || col_issue.src != SRC_RMW ||
+          col_issue.idx != rmw_col_cand.idx ||
+          {col_issue.rank, col_issue.bg, col_issue.bank} !=
+          {rmw_col_cand.addr.rank, rmw_col_cand.addr.bg, rmw_col_cand.addr.bank}) begin
+        fail("RMW RD does not match its candidate");
+      end
+      if (!rd_credit_ok) fail("RMW RD without read credit");
+      col_row = wq[rmw_col_cand.idx].row;
+    end
+    if (wr_col_take) begin
+      if (!wr_col_cand.valid || col_issue.cmd != COL_WR || col_issue.idx != wr_col_cand.idx ||
+          {col_issue.rank, col_issue.bg, col_issue.bank} !=
+          {wr_col_cand.addr.rank, wr_col_cand.addr.bg, wr_col_cand.addr.bank}) begin
+        fail("WR does not match its candidate");
+      end
+      if (!write_mode) fail("WR in read mode");
+      col_row = wq[wr_col_cand.idx].row;
+    end
+    if (rd_row_take && wq_row_take) fail("two row takes");
+    if (rd_row_take && (row_issue.cmd != rd_row_cand.cmd || row_issue.row != rd_row_cand.addr.row ||
+                        {row_issue.rank, row_issue.bg, row_issue.bank} !=
+                        {rd_row_cand.addr.rank, rd_row_cand.addr.bg, rd_row_cand.addr.bank})) begin
+      fail("read-queue row command does not match its candidate");
+    end
+    if (wq_row_take && (row_issue.cmd != wq_row_cand.cmd || row_issue.row != wq_row_cand.addr.row ||
+                        {row_issue.rank, row_issue.bg, row_issue.bank} !=
+                        {wq_row_cand.addr.rank, wq_row_cand.addr.bg, wq_row_cand.addr.bank})) begin
+      fail("write-queue row command does not match its candidate");
+    end
+    if ((row_issue.cmd == ROW_ACT || row_issue.cmd == ROW_PRE) && !rd_row_take && !wq_row_take) begin
+      fail("ACT or PRE without a take");
+    end
+    if (row_bcast_valid != (row_issue.cmd != ROW_NOP) || (row_bcast_valid && row_bcast != row_issue)) begin
+      fail("row broadcast differs from the row command");
+    end
+  endtask
+
+  // Retire taken candidates
+  task automatic apply_takes();
+    if (rd_col_take) begin
+      rq[rd_col_cand.idx].valid = 1'b0;
+      completed++;
+    end
+    if (wr_col_take) begin
+      wq[wr_col_cand.idx].valid = 1'b0;
+      completed++;
+    end
+    if (rmw_col_take) begin
+      wq[rmw_col_cand.idx].rmw_sent = 1'b1;
+      wq[rmw_col_cand.idx].rmw_ready_at = cycle + longint'(rand_range(4, 30));
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (wq[s].valid && wq[s].partial && wq[s].rmw_sent && cycle >= wq[s].rmw_ready_at) begin
+        wq[s].partial = 1'b0;
+      end
+    end
+  endtask
+
+  // Offer new requests
+  task automatic insert_requests();
+    if (!traffic_on) return;
+    if (chance(test.rd_rate)) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!rq[s].valid && !(rd_col_cand.valid && rd_col_cand.idx == WQ_IDX_W'(s)) &&
+            !(rd_row_cand.valid && rd_row_cand.idx == WQ_IDX_W'(s))) begin
+          new_entry(rq[s], 1'b0);
+          generated++;
+          break;
+        end
+      end
+    end
+    if (chance(test.wr_rate)) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!wq[s].valid && !(wr_col_cand.valid && wr_col_cand.idx == WQ_IDX_W'(s)) &&
+            !(rmw_col_cand.valid && rmw_col_cand.idx == WQ_IDX_W'(s)) &&
+            !(wq_row_cand.valid && wq_row_cand.idx == WQ_IDX_W'(s))) begin
+          new_entry(wq[s], 1'b1);
+          generated++;
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Pick the oldest eligible entry of each kind, skipping the registered pick
+  task automatic pick_candidates();
+    longint best_rd_col;
+    longint best_rd_row;
+    longint best_wr_col;
+    longint best_rmw_col;
+    longint best_wq_row;
+    int hits_rq[NUM_BANK_IDX];
+    int hits_wq[NUM_BANK_IDX];
+    longint oldest_hit[NUM_BANK_IDX];
+    int rq_count;
+    int wq_count;
+    bit starved;
+    bit aged;
+
+    rd_col_nxt = '0;
+    rd_row_nxt = '0;
+    wr_col_nxt = '0;
+    rmw_col_nxt = '0;
+    wq_row_nxt = '0;
+    best_rd_col = 64'h7fffffffffffffff;
+    best_rd_row = best_rd_col;
+    best_wr_col = best_rd_col;
+    best_rmw_col = best_rd_col;
+    best_wq_row = best_rd_col;
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      hits_rq[b] = 0;
+      hits_wq[b] = 0;
+      oldest_hit[b] = 64'h7fffffffffffffff;
+    end
+
+    // An urgent entry may precharge past pending hits, but never past an older hit,
+    // or two starved entries of one bank would take turns closing each other's row
+    for (int s = 0; s < SLOTS; s++) begin
+      int b;
+      if (rq[s].valid && row_hit(rq[s])) begin
+        b = bank_index(rq[s].rank, rq[s].bg, rq[s].bank);
+        if (rq[s].born < oldest_hit[b]) oldest_hit[b] = rq[s].born;
+      end
+      if (wq[s].valid && row_hit(wq[s])) begin
+        b = bank_index(wq[s].rank, wq[s].bg, wq[s].bank);
+        if (wq[s].born < oldest_hit[b]) oldest_hit[b] = wq[s].born;
+      end
+    end
+    rq_count = 0;
+    wq_count = 0;
+    starved = 1'b0;
+    aged = 1'b0;
+
+    for (int s = 0; s < SLOTS; s++) begin
+      entry_t e;
+      int b;
+      bit hit;
+      bit urgent;
+      e = rq[s];
+      if (!e.valid) continue;
+      b = bank_index(e.rank, e.bg, e.bank);
+      hit = row_hit(e);
+      urgent = (cycle - e.born) > longint'(cfg.starve_cap);
+      rq_count++;
+      starved |= urgent;
+      if (hit) hits_rq[b]++;
+      if (rd_col_cand.valid && rd_col_cand.idx == WQ_IDX_W'(s)) continue;
+      if (rd_row_cand.valid && rd_row_cand.idx == WQ_IDX_W'(s)) continue;
+      if (hit && can_rd[b] && e.born < best_rd_col) begin
+        best_rd_col = e.born;
+        rd_col_nxt.valid = 1'b1;
+        rd_col_nxt.idx = WQ_IDX_W'(s);
+        rd_col_nxt.addr = addr_of(e);
+        rd_col_nxt.urgent = urgent;
+      end
+      if (!hit && e.born < best_rd_row) begin
+        if (!bank_state[b].open && can_act[b]) begin
+          best_rd_row = e.born;
+          rd_row_nxt.valid = 1'b1;
+          rd_row_nxt.cmd = ROW_ACT;
+        end else if (bank_state[b].open && can_pre[b] && (!bank_has_hit[b] || (urgent && e.born < oldest_hit[b]))) begin
+          best_rd_row = e.born;
+          rd_row_nxt.valid = 1'b1;
+          rd_row_nxt.cmd = ROW_PRE;
+        end
+        if (best_rd_row == e.born) begin
+          rd_row_nxt.idx = WQ_IDX_W'(s);
+          rd_row_nxt.addr = addr_of(e);
+          rd_row_nxt.urgent = urgent;
+        end
+      end
+    end
+
+    for (int s = 0; s < SLOTS; s++) begin
+      entry_t e;
+      int b;
+      bit hit;
+      bit wr_urgent;
+      bit row_needed;
+      e = wq[s];
+      if (!e.valid) continue;
+      b = bank_index(e.rank, e.bg, e.bank);
+      hit = row_hit(e);
+      wr_urgent = (cycle - e.born) > longint'(cfg.write_age_cap);
+      wq_count++;
+      aged |= wr_urgent;
+      if (hit) hits_wq[b]++;
+      if (!wq_needs_dram(e)) continue;
+      if (wr_col_cand.valid && wr_col_cand.idx == WQ_IDX_W'(s)) continue;
+      if (rmw_col_cand.valid && rmw_col_cand.idx == WQ_IDX_W'(s)) continue;
+      if (wq_row_cand.valid && wq_row_cand.idx == WQ_IDX_W'(s)) continue;
+      if (hit && !e.partial && can_wr[b] && e.born < best_wr_col) begin
+        best_wr_col = e.born;
+        wr_col_nxt.valid = 1'b1;
+        wr_col_nxt.idx = WQ_IDX_W'(s);
+        wr_col_nxt.addr = addr_of(e);
+        wr_col_nxt.urgent = wr_urgent;
+      end
+      if (hit && e.partial && can_rd[b] && e.born < best_rmw_col) begin
+        best_rmw_col = e.born;
+        rmw_col_nxt.valid = 1'b1;
+        rmw_col_nxt.idx = WQ_IDX_W'(s);
+        rmw_col_nxt.addr = addr_of(e);
+        rmw_col_nxt.urgent = e.urgent;
+      end
+      row_needed = !hit && (write_mode || e.partial);
+      if (row_needed && e.born < best_wq_row) begin
+        bit urgent;
+        urgent = e.partial ? e.urgent : wr_urgent;
+        if (!bank_state[b].open && can_act[b]) begin
+          best_wq_row = e.born;
+          wq_row_nxt.valid = 1'b1;
+          wq_row_nxt.cmd = ROW_ACT;
+        end else if (bank_state[b].open && can_pre[b] && (!bank_has_hit[b] || (urgent && e.born < oldest_hit[b]))) begin
+          best_wq_row = e.born;
+          wq_row_nxt.valid = 1'b1;
+          wq_row_nxt.cmd = ROW_PRE;
+        end
+        if (best_wq_row == e.born) begin
+          wq_row_nxt.idx = WQ_IDX_W'(s);
+          wq_row_nxt.addr = addr_of(e);
+          wq_row_nxt.urgent = urgent;
+        end
+      end
+    end
+
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      rq_hit_any_nxt[b] = hits_rq[b] > 0;
+      rq_hit_multi_nxt[b] = hits_rq[b] > 1;
+      wq_hit_any_nxt[b] = hits_wq[b] > 0;
+      wq_hit_multi_nxt[b] = hits_wq[b] > 1;
+    end
+    rq_dram_reads_nxt = QUEUE_CNT_W'(rq_count);
+    rq_starved_nxt = starved;
+    wq_occupancy_nxt = QUEUE_CNT_W'(wq_count);
+    wq_aged_nxt = aged;
+    rd_credit_nxt = chance(85);
+  endtask
+
+  // Register the stand-in outputs
+  always @(posedge clk) begin
+    rd_col_cand   <= rd_col_nxt;
+    rd_row_cand   <= rd_row_nxt;
+    wr_col_cand   <= wr_col_nxt;
+    rmw_col_cand  <= rmw_col_nxt;
+    wq_row_cand   <= wq_row_nxt;
+    rq_hit_any    <= rq_hit_any_nxt;
+    rq_hit_multi  <= rq_hit_multi_nxt;
+    wq_hit_any    <= wq_hit_any_nxt;
+    wq_hit_multi  <= wq_hit_multi_nxt;
+    rq_dram_reads <= rq_dram_reads_nxt;
+    rq_starved    <= rq_starved_nxt;
+    wq_occupancy  <= wq_occupancy_nxt;
+    wq_aged       <= wq_aged_nxt;
+    rd_credit_ok  <= rd_credit_nxt;
+  end
+
+  // Check and drive every cycle
+  longint refi_left;
+
+  always @(negedge clk) begin
+    if (active) begin
+      int col_row;
+      cycle++;
+      total_cycles++;
+      check_takes(col_row);
+
+      // Start the refresh count with the first running cycle
+      if (running && first_run_cycle < 0) begin
+        first_run_cycle = cycle;
+        refi_left = longint'(timing.refi) - 1;
+        if (test.resume) begin
+          for (int r = 0; r < NUM_RANKS; r++) begin
+            if (cr[r].in_sr) fail($sformatf("running with rank %0d in self-refresh", r));
+            need("tXS before running", 4 * cycle, cr[r].t_srx, int'(timing.xs), 1'b0, 1'b0);
+          end
+        end
+      end
+      if (first_run_cycle >= 0) begin
+        if (refi_left == 0) begin
+          for (int r = 0; r < NUM_RANKS; r++) cr[r].debt++;
+          refi_left = longint'(timing.refi) - 1;
+        end else begin
+          refi_left--;
+        end
+      end
+
+      if (row_issue.cmd != ROW_NOP) check_row(row_issue, cycle);
+      if (col_issue.valid) check_col(col_issue, row_issue, cycle, col_row);
+      check_debt();
+
+      apply_takes();
+      insert_requests();
+      pick_candidates();
+      if (cycle % PROGRESS_EVERY == 0) begin
+        $display("  cycle %0d: %0d of %0d requests done, debt %0d/%0d, %0d errors", cycle,
+                 completed, generated, cr[0].debt, cr[NUM_RANKS-1].debt, errors);
+      end
+    end
+  end
+
+  // Random legal timing values
+  function automatic logic [TIMING_W-1:0] rand_timing(input int style);
+    int pick;
+    pick = rand_range(0, 99);
+    case (style)
+      1: return TIMING_W'(rand_range(0, 2));
+      2: begin
+        if (pick < 20) return TIMING_W'(rand_range(0, 2));
+        if (pick < 60) return TIMING_W'(rand_range(3, 40));
+        return TIMING_W'(rand_range(41, 255));
+      end
+      default: begin
+        if (pick < 20) return TIMING_W'(rand_range(0, 2));
+        if (pick < 75) return TIMING_W'(rand_range(3, 16));
+        if (pick < 95) return TIMING_W'(rand_range(17, 48));
+        return TIMING_W'(rand_range(49, 200));
+      end
+    endcase
+  endfunction
+
+  task automatic randomize_settings();
+    int worst;
+    int sb_worst;
+    timing.rcd = rand_timing(test.timing_style);
+    timing.rp = rand_timing(test.timing_style);
+    timing.ras = rand_timing(test.timing_style);
+    timing.rc = rand_timing(test.timing_style);
+    timing.rtp = rand_timing(test.timing_style);
+    timing.wr = rand_timing(test.timing_style);
+    timing.rrd_s = rand_timing(test.timing_style);
+    timing.rrd_l = rand_timing(test.timing_style);
+    timing.faw = rand_timing(test.timing_style);
+    timing.ccd_s = rand_timing(test.timing_style);
+    timing.ccd_l = rand_timing(test.timing_style);
+    timing.ccd_l_wr = rand_timing(test.timing_style);
+    timing.wtr_s = rand_timing(test.timing_style);
+    timing.wtr_l = rand_timing(test.timing_style);
+    timing.rtw = rand_timing(test.timing_style);
+    timing.rtrs = rand_timing(test.timing_style);
+    timing.rfc = rand_timing(test.timing_style);
+    timing.rfcsb = rand_timing(test.timing_style);
+    timing.refsbrd = rand_timing(test.timing_style);
+    timing.xp = rand_timing(test.timing_style);
+    timing.xs = rand_timing(test.timing_style);
+    timing.cksre = rand_timing(test.timing_style);
+    timing.cpded = rand_timing(test.timing_style);
+    timing.wl = TIMING_W'(rand_range(4, 12));
+
+    // Leave room in each interval for a forced refresh of both ranks
+    worst = int'(timing.ras) + int'(timing.rtp) + int'(timing.wr) + int'(timing.rp) +
+        int'(timing.rc) + int'(timing.rfc) + 8;
+    sb_worst = 4 * (int'(timing.ras) + int'(timing.rtp) + int'(timing.wr) + int'(timing.rp) +
+                    int'(timing.rfcsb) + int'(timing.refsbrd) + 8) + int'(timing.rc) +
+        int'(timing.rfc);
+    if (sb_worst > worst) worst = sb_worst;
+    timing.refi = REFI_W'(2 * NUM_RANKS * worst + rand_range(20, 400));
+
+    cfg.wm_high = QUEUE_CNT_W'(rand_range(4, SLOTS));
+    cfg.wm_low = QUEUE_CNT_W'(rand_range(0, int'(cfg.wm_high) - 1));
+    cfg.starve_cap = CAP_W'(rand_range(20, 600));
+    cfg.write_age_cap = CAP_W'(rand_range(50, 1500));
+    cfg.ref_samebank = test.samebank;
+    cfg.ref_postpone = POSTPONE_W'(rand_range(0, 4));
+    cfg.ref_pullin = POSTPONE_W'(rand_range(0, 4));
+    if (test.one_index) cfg.ref_pullin = '0;
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      for (int k = 0; k < 3; k++) rows_pool[b][k] = rand_range(0, (1 << ROW_W) - 1);
+    end
+    hot_index = rand_range(0, BANKS_PER_BG - 1);
+  endtask
+
+  // Run one test from reset
+  task automatic run_test();
+    int drain;
+    int queued;
+    int start_errors;
+    errors = 0;
+    start_errors = 0;
+    rng_state = test.seed;
+    randomize_settings();
+    $display("test %s (seed %0d): samebank %0d, resume %0d, refi %0d, postpone %0d, pullin %0d",
+             test.name, test.seed, test.samebank, test.resume, timing.refi, cfg.ref_postpone,
+             cfg.ref_pullin);
+    for (int s = 0; s < SLOTS; s++) begin
+      rq[s].valid = 1'b0;
+      wq[s].valid = 1'b0;
+    end
+    generated = 0;
+    completed = 0;
+    chk_reset(test.resume);
+    rd_col_nxt = '0;
+    rd_row_nxt = '0;
+    wr_col_nxt = '0;
+    rmw_col_nxt = '0;
+    wq_row_nxt = '0;
+    rq_hit_any_nxt = '0;
+    rq_hit_multi_nxt = '0;
+    wq_hit_any_nxt = '0;
+    wq_hit_multi_nxt = '0;
+    rq_dram_reads_nxt = '0;
+    rq_starved_nxt = 1'b0;
+    wq_occupancy_nxt = '0;
+    wq_aged_nxt = 1'b0;
+    rd_credit_nxt = 1'b1;
+    enable = 1'b0;
+    phy_init_done = 1'b0;
+    start_mode = test.resume ? START_RESUME : START_INIT;
+    first_run_cycle = -1;
+    cycle = 0;
+    traffic_on = 1'b0;
+
+    // Reset for a random number of cycles
+    rst_n = 1'b0;
+    repeat (rand_range(2, 6)) @(posedge clk);
+    #1 rst_n = 1'b1;
+    active = 1'b1;
+    repeat (rand_range(1, 5)) @(posedge clk);
+    #1 enable = 1'b1;
+    repeat (rand_range(0, 20)) @(posedge clk);
+    #1 phy_init_done = 1'b1;
+
+    // Traffic
+    traffic_on = 1'b1;
+    repeat (test.traffic_cycles) @(posedge clk);
+    traffic_on = 1'b0;
+
+    // Drain every queued request
+    drain = 0;
+    do begin
+      @(posedge clk);
+      drain++;
+      queued = 0;
+      for (int s = 0; s < SLOTS; s++) queued += int'(rq[s].valid) + int'(wq[s].valid);
+    end while (queued != 0 && drain < DRAIN_LIMIT);
+    if (queued != 0) fail($sformatf("%0d requests never issued", queued));
+    if (completed != generated) fail($sformatf("%0d of %0d requests done", completed, generated));
+
+    // Let refresh run on idle ranks for a while
+    repeat (2 * int'(timing.refi)) @(posedge clk);
+    if (first_run_cycle < 0) fail("never started running");
+    active = 1'b0;
+    if (errors == 0) begin
+      passed++;
+      $display("test %s passed: %0d requests in %0d cycles", test.name, completed, cycle);
+    end else begin
+      failed++;
+      $display("test %s FAILED with %0d errors", test.name, errors);
+    end
+  endtask
+
+  function automatic test_t make_test(input string name, input int unsigned seed, input int style,
+                                      input bit samebank, input bit resume, input bit one_index,
+                                      input int rd_rate, input int wr_rate, input int partial_rate,
+                                      input int traffic_cycles);
+    test_t t;
+    t.name = name;
+    t.seed = seed;
+    t.timing_style = style;
+    t.samebank = samebank;
+    t.resume = resume;
+    t.one_index = one_index;
+    t.rd_rate = rd_rate;
+    t.wr_rate = wr_rate;
+    t.partial_rate = partial_rate;
+    t.traffic_cycles = traffic_cycles;
+    return t;
+  endfunction
+
+  // Cycle watchdog
+  initial begin
+    wait (total_cycles > WATCHDOG_CYCLES);
+    $display("watchdog: %0d cycles", total_cycles);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $fatal(0);
+  end
+
+  // Test list
+  test_t tests[NUM_TESTS];
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    total_cycles = 0;
+    active = 1'b0;
+    rst_n = 1'b0;
+    enable = 1'b0;
+    phy_init_done = 1'b0;
+    start_mode = START_INIT;
+    timing = '0;
+    cfg = '0;
+    tests[0] = make_test("mixed_allbank", 32'h1234_5678, 0, 1'b0, 1'b0, 1'b0, 40, 30, 20, 20000);
+    tests[1] = make_test("mixed_samebank", 32'h0bad_cafe, 0, 1'b1, 1'b0, 1'b0, 40, 30, 20, 20000);
+    tests[2] = make_test("resume_allbank", 32'h2468_ace1, 0, 1'b0, 1'b1, 1'b0, 30, 40, 30, 20000);
+    tests[3] = make_test("resume_samebank", 32'h1357_9bdf, 0, 1'b1, 1'b1, 1'b0, 30, 40, 30, 20000);
+    tests[4] = make_test("tiny_timings", 32'h0000_00a5, 1, 1'b0, 1'b0, 1'b0, 60, 50, 20, 20000);
+    tests[5] = make_test("tiny_samebank", 32'h0000_5a5a, 1, 1'b1, 1'b1, 1'b0, 60, 50, 20, 20000);
+    tests[6] = make_test("wide_timings", 32'hdead_beef, 2, 1'b0, 1'b0, 1'b0, 40, 40, 20, 40000);
+    tests[7] = make_test("wide_samebank", 32'hfeed_f00d, 2, 1'b1, 1'b0, 1'b0, 40, 40, 20, 40000);
+    tests[8] = make_test("reads_only", 32'h3141_5926, 0, 1'b0, 1'b0, 1'b0, 80, 0, 0, 15000);
+    tests[9] = make_test("partial_writes", 32'h2718_2818, 0, 1'b1, 1'b0, 1'b0, 10, 80, 90, 15000);
+    tests[10] = make_test("r3_samebank_hot_index", 32'h0003_0001, 0, 1'b1, 1'b0, 1'b1, 100, 100,
+                          10, 40000);
+    tests[11] = make_test("r3_allbank_hot_index", 32'h0003_0002, 0, 1'b0, 1'b0, 1'b1, 100, 100,
+                          10, 40000);
+    for (int k = 0; k < NUM_TESTS; k++) begin
+      test = tests[k];
+      run_test();
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $fatal(0);
+    $finish;
+  end
+
+endmodule
