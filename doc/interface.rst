@@ -241,8 +241,10 @@ and is served normally.
 Read data that arrives on ``i_phy_rddata_valid`` while no read is outstanding
 is dropped. This removes data of reads that were in flight when a reset came.
 
-Clearing ``CTRL.ENABLE`` stops the acceptance of new AXI requests (the readies
-fall in the next cycle). Requests already accepted complete, and refresh
+Clearing ``CTRL.ENABLE`` stops the acceptance of new AXI requests:
+``o_axi_awready`` and ``o_axi_arready`` fall in the next cycle, and
+``o_axi_wready`` stays available only for the W beats of writes whose AW was
+already accepted. Requests already accepted complete, and refresh
 continues with the programmed timings. ``STATUS.IDLE`` tells you when nothing
 is left in flight. The timing registers can then be rewritten.
 
@@ -259,7 +261,10 @@ Write channel
 AW and W are taken in order. Every burst type (INCR, WRAP and FIXED) and every
 transfer size up to the data width is supported, with any ``awlen`` that AXI4
 allows for the type. A narrow beat uses the byte lanes that its address
-selects. Bytes whose ``wstrb`` bit is 0 are not written.
+selects. Bytes whose ``wstrb`` bit is 0 are not written. An ``awsize`` wider
+than the data bus is treated as the bus width. A burst that crosses a 4 KiB
+boundary, which AXI forbids, wraps within its 4 KiB page. A line whose strobes
+are all 0 is not sent to a write queue but still counts for the B.
 
 Beats that fall in one 64-byte line are combined into one line write with a
 64-bit byte strobe, and the lines of a write enter the write queue of their
@@ -296,12 +301,16 @@ responses.
 Read channel
 ~~~~~~~~~~~~
 
-Each AR burst is split into line requests, one per cycle. R data of one ID is
+Each AR burst is split into line requests, one per cycle. Every beat of a
+FIXED read is its own line request. R data of one ID is
 returned in AR order. Bursts of different IDs may interleave, but only at line
 boundaries: the beats of one line are never interleaved with another line's.
 A read whose first byte address, or any line of which, is at or above the
 capacity returns DECERR on every beat with zero data. Exclusive reads are
 answered OKAY. In the small build a line is two R beats.
+
+A DECERR line takes no reorder tag. It is returned once every earlier line of
+its ID has been returned, in a cycle in which no other line is read out.
 
 A line whose data is uncorrectable, or stored poisoned, is returned with
 ``RRESP`` SLVERR and ``ruser[0]`` set on every beat that it serves. Its data is
@@ -604,6 +613,11 @@ The reset values are the reference timing set: JEDEC DDR5 16 Gb x8 values at
 the 1280 MHz command clock, with CL 22 and CWL 20, converted by the rule above.
 The testbench publishes and uses this set.
 
+A REFsb to a bank index that was refreshed before waits ``T_RFCSB``, and a
+REFab after a REFsb waits ``T_RFCSB``. SRE requires every bank of the rank
+closed, with ``T_RP`` and ``T_RFC`` or ``T_RFCSB`` met. The tFAW window counts
+ACTs only.
+
 Auto-precharge acts as a PRE placed at the earliest cycle that ``T_RTP`` (after
 RD) or ``T_WR`` (after WR) and ``T_RAS`` allow, and ``T_RP`` counts from there.
 
@@ -782,7 +796,29 @@ Registers are 32 bits wide at 12-bit byte addresses. ``o_apb_pready`` is high
 in every access phase, so every access takes two cycles. An access to an
 address not listed reads 0 and gets ``PSLVERR``. A write to a register marked
 *locked* while ``CTRL.ENABLE`` is 1 gets ``PSLVERR`` and changes nothing.
-Reserved bits read 0.
+Reserved bits read 0. A write to a read-only register is ignored without
+``PSLVERR``. ``o_apb_pready`` is high in every cycle outside reset.
+
+The following rules complete the table:
+
+* ``CAPACITY`` reads back the value written. Only values up to the build
+  maximum take effect.
+* A ``DEV_MARK`` write that names device 5 or above for a built rank gets
+  ``PSLVERR`` and changes nothing. Bytes of ranks or subchannels that are not
+  built read 0 and ignore writes, and so do their ``CE_COUNT`` and ``UE_COUNT``.
+* ``INT_STATUS.DEGRADED`` is set when the valid bit of any mark goes from 0 to
+  1, whether software or the recovery engine sets it. ``STATUS.DEGRADED``
+  follows the valid bits.
+* Every line read from DRAM whose verdict is not clean gives one log record,
+  RMW reads and retries included. ``CE_COUNT`` counts corrected records and
+  ``UE_COUNT`` uncorrectable and poison-read records, also those lost to
+  overflow. ``INT_STATUS.UE`` is set by uncorrectable, poison-read and
+  stored-poison records. Stray read data gives a record but no interrupt.
+* Records that arrive in one cycle are stored in subchannel order. A
+  ``LOG_POP`` in the same cycle frees room for an arriving record. A pop of an
+  empty log does nothing.
+* An event in the cycle of its ``INT_STATUS`` clear leaves the bit set.
+* ``CTRL.START_MODE`` reads back the last value written.
 
 .. list-table::
    :header-rows: 1
