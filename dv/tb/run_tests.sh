@@ -2,36 +2,153 @@
 # Run the top-level test list
 #
 # Usage: run_tests.sh [LIST] [NAME_FILTER]
-# Each list line is "name build seed"; build is large or small.
+# Each list line is "name build seed", with build large or small, and may end
+# in "known: <reason>" for a listed known issue. A known test still runs and
+# its result is printed, but it is counted apart from the others. TB_JOBS sets
+# the number of tests run at once (2 by default).
 
 set -u
 list=${1:-dv/tests/tests.txt}
 filter=${2:-}
 build_dir=${TB_BUILD:-build/tb}
+jobs=${TB_JOBS:-2}
 logs="$build_dir/logs"
+results="$logs/results"
 mkdir -p "$logs"
+rm -rf "$results"
+mkdir -p "$results"
 
-passed=0
-failed=0
-failures=()
-while read -r name build seed extra; do
-  [[ -z "${name:-}" || "$name" == \#* ]] && continue
+# Read the list
+names=()
+builds=()
+seeds=()
+reasons=()
+line_number=0
+while IFS= read -r line || [[ -n "$line" ]]; do
+  line_number=$((line_number + 1))
+  [[ -z "${line//[[:space:]]/}" || "$line" =~ ^[[:space:]]*# ]] && continue
+  read -r name build seed rest <<<"$line"
   [[ -n "$filter" && "$name" != *$filter* ]] && continue
-  log="$logs/${name}_${build}_${seed}.log"
-  start=$(date +%s)
-  if "$build_dir/$build/tb" --test "$name" --seed "$seed" >"$log" 2>&1; then
-    result=PASS
-    passed=$((passed + 1))
-  else
-    result=FAIL
-    failed=$((failed + 1))
-    failures+=("$name $build $seed")
+  reason=""
+  malformed=0
+  [[ -z "${seed:-}" ]] && malformed=1
+  if [[ -n "${rest:-}" ]]; then
+    if [[ "$rest" =~ ^known:[[:space:]]*([^[:space:]].*)$ ]]; then
+      reason=${BASH_REMATCH[1]}
+    else
+      malformed=1
+    fi
   fi
-  summary=$(grep -E '^(PASS|FAIL) ' "$log" | tail -n 1)
-  printf '%-4s %-28s %-5s seed %-6s %4ss  %s\n' "$result" "$name" "$build" "$seed" "$(( $(date +%s) - start ))" \
-    "${summary:-no summary line, see $log}"
+  if (( malformed )); then
+    # A malformed line counts as a failed test rather than vanishing
+    echo "$list:$line_number: malformed line: $line" >&2
+    seed=malformed
+  fi
+  names+=("$name")
+  builds+=("${build:-none}")
+  seeds+=("$seed")
+  reasons+=("$reason")
 done <"$list"
 
-for failure in "${failures[@]}"; do echo "failed: $failure"; done
+# Run one test and leave "status seconds summary" in its result file
+run_one() {
+  local index=$1
+  local name=${names[$index]} build=${builds[$index]} seed=${seeds[$index]}
+  local log="$logs/${name}_${build}_${seed}.log"
+  local binary="$build_dir/$build/tb"
+  local start status summary
+  start=$(date +%s)
+  if [[ "$seed" == malformed ]]; then
+    echo "malformed line in $list" >"$log"
+    status=1
+  elif [[ ! -x "$binary" ]]; then
+    echo "no testbench binary $binary" >"$log"
+    status=1
+  else
+    "$binary" --test "$name" --seed "$seed" >"$log" 2>&1
+    status=$?
+  fi
+  summary=$(grep -E '^(PASS|FAIL) ' "$log" | tail -n 1)
+  # A zero exit status without a PASS line is not a pass
+  [[ $status -eq 0 && "$summary" != PASS* ]] && status=1
+  [[ -z "$summary" ]] && summary="no summary line ($(tail -n 1 "$log" | cut -c1-80)), see $log"
+  printf '%d %d %s\n' "$status" "$(( $(date +%s) - start ))" "$summary" \
+    >"$results/$index"
+}
+
+# Print one finished test
+report() {
+  local index=$1 status seconds summary result
+  read -r status seconds summary <"$results/$index"
+  if [[ -n "${reasons[$index]}" ]]; then
+    result=$([[ $status -eq 0 ]] && echo "KPASS" || echo "KFAIL")
+  else
+    result=$([[ $status -eq 0 ]] && echo "PASS" || echo "FAIL")
+  fi
+  printf '%-5s %-28s %-5s seed %-6s %4ss  %s\n' "$result" "${names[$index]}" "${builds[$index]}" \
+    "${seeds[$index]}" "$seconds" "$summary"
+}
+
+# Run the tests, TB_JOBS at a time, printing each as it ends
+total=${#names[@]}
+echo "running $total tests, $jobs at a time, logs in $logs"
+running=()
+next=0
+reported=0
+declare -A shown=()
+while (( reported < total )); do
+  while (( next < total && ${#running[@]} < jobs )); do
+    run_one "$next" &
+    running+=("$!:$next")
+    next=$((next + 1))
+  done
+  wait -n 2>/dev/null || true
+  still=()
+  for entry in "${running[@]}"; do
+    pid=${entry%%:*}
+    index=${entry##*:}
+    if kill -0 "$pid" 2>/dev/null; then
+      still+=("$entry")
+    else
+      wait "$pid" 2>/dev/null
+      if [[ -z "${shown[$index]:-}" ]]; then
+        shown[$index]=1
+        report "$index"
+        reported=$((reported + 1))
+      fi
+    fi
+  done
+  running=("${still[@]+"${still[@]}"}")
+done
+
+# Count the results in list order
+passed=0
+failed=0
+known_failing=0
+failures=()
+known_failures=()
+known_passes=()
+for (( index = 0; index < total; ++index )); do
+  read -r status _ <"$results/$index"
+  label="${names[$index]} ${builds[$index]} ${seeds[$index]}"
+  if [[ -n "${reasons[$index]}" ]]; then
+    if [[ $status -eq 0 ]]; then
+      known_passes+=("$label")
+    else
+      known_failing=$((known_failing + 1))
+      known_failures+=("$label: ${reasons[$index]}")
+    fi
+  elif [[ $status -eq 0 ]]; then
+    passed=$((passed + 1))
+  else
+    failed=$((failed + 1))
+    failures+=("$label")
+  fi
+done
+
+for entry in "${known_failures[@]+"${known_failures[@]}"}"; do echo "known failing: $entry"; done
+for entry in "${known_passes[@]+"${known_passes[@]}"}"; do echo "known issue now passes, remove its marker: $entry"; done
+for entry in "${failures[@]+"${failures[@]}"}"; do echo "failed: $entry"; done
 echo "$passed passed, $failed failed"
+(( known_failing > 0 )) && echo "$known_failing known failing"
 [[ $failed -eq 0 ]]

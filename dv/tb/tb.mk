@@ -46,4 +46,4 @@ tb-selftest: $(TB_BUILD)/selftest
 	$(TB_BUILD)/selftest
 
 tb-test: tb-build
-	TB_BUILD=$(TB_BUILD) $(TB_DIR)/run_tests.sh dv/tests/tests.txt
+	TB_BUILD=$(TB_BUILD) TB_JOBS=$(TB_JOBS) $(TB_DIR)/run_tests.sh dv/tests/tests.txt
