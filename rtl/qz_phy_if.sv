@@ -83,66 +83,67 @@ module qz_phy_if
   } rd_entry_t;
 
   // Command ports
-  row_cmd_e                       row_cmd_r;
-  logic      [        RANK_W-1:0] row_rank_r;
-  logic      [          BG_W-1:0] row_bg_r;
-  logic      [        BANK_W-1:0] row_bank_r;
-  logic      [         ROW_W-1:0] row_row_r;
-  logic                           col_valid_r;
-  logic                           col_wr_r;
-  logic                           col_ap_r;
-  logic      [        RANK_W-1:0] col_rank_r;
-  logic      [          BG_W-1:0] col_bg_r;
-  logic      [        BANK_W-1:0] col_bank_r;
-  logic      [         COL_W-1:0] col_col_r;
+  row_cmd_e                        row_cmd_r;
+  logic       [        RANK_W-1:0] row_rank_r;
+  logic       [          BG_W-1:0] row_bg_r;
+  logic       [        BANK_W-1:0] row_bank_r;
+  logic       [         ROW_W-1:0] row_row_r;
+  logic                            col_valid_r;
+  logic                            col_wr_r;
+  logic                            col_ap_r;
+  logic       [        RANK_W-1:0] col_rank_r;
+  logic       [          BG_W-1:0] col_bg_r;
+  logic       [        BANK_W-1:0] col_bank_r;
+  logic       [         COL_W-1:0] col_col_r;
 
   // Write data path
-  logic                           wr_issue;
-  logic      [        WL_MAX-1:0] wr_due_r;
-  logic                           wr_start;
-  logic                           wr_second_r;
-  wr_data_t                       wr_mem_r        [       WR_DEPTH];
-  logic      [      WR_PTR_W-1:0] wr_wptr_r;
-  logic      [      WR_PTR_W-1:0] wr_rptr_r;
-  logic      [      WR_CNT_W-1:0] wr_count_r;
-  logic                           wr_push;
-  logic                           wr_pop;
-  wr_data_t                       wr_head;
-  logic      [HALF_LINE_BITS-1:0] wr_half;
+  logic                            wr_issue;
+  logic       [        WL_MAX-1:0] wr_due_r;
+  logic                            wr_start;
+  logic                            wr_second_r;
+  line_data_t                      wr_mem_r        [       WR_DEPTH];
+  logic       [      WR_DEPTH-1:0] wr_poison_r;
+  logic       [      WR_PTR_W-1:0] wr_wptr_r;
+  logic       [      WR_PTR_W-1:0] wr_rptr_r;
+  logic       [      WR_CNT_W-1:0] wr_count_r;
+  logic                            wr_push;
+  logic                            wr_pop;
+  wr_data_t                        wr_head;
+  logic       [HALF_LINE_BITS-1:0] wr_half;
 
   // Open rows, for the address of error records
-  logic      [         ROW_W-1:0] open_row_r      [ROW_TABLE_DEPTH];
-  logic      [   ROW_TABLE_W-1:0] act_slot;
-  logic      [   ROW_TABLE_W-1:0] rd_slot;
+  logic       [         ROW_W-1:0] open_row_r      [ROW_TABLE_DEPTH];
+  logic       [   ROW_TABLE_W-1:0] act_slot;
+  logic       [   ROW_TABLE_W-1:0] rd_slot;
 
   // Read FIFO
-  logic                           rd_issue;
-  rd_entry_t                      rd_entry;
-  rd_entry_t                      rd_mem_r        [       RD_DEPTH];
-  logic      [      RD_PTR_W-1:0] rd_wptr_r;
-  logic      [      RD_PTR_W-1:0] rd_rptr_r;
-  logic      [      RD_CNT_W-1:0] rd_count_r;
-  rd_entry_t                      rd_head;
-  dev_mark_t                      rd_mark;
+  logic                            rd_issue;
+  rd_entry_t                       rd_entry;
+  rd_entry_t                       rd_mem_r        [       RD_DEPTH];
+  logic       [      RD_PTR_W-1:0] rd_wptr_r;
+  logic       [      RD_PTR_W-1:0] rd_rptr_r;
+  logic       [      RD_CNT_W-1:0] rd_count_r;
+  rd_entry_t                       rd_head;
+  dev_mark_t                       rd_mark;
 
   // Read data
-  logic                           rdata_valid_r;
-  logic      [    PHY_DATA_W-1:0] rdata_r;
-  logic                           rdata_second_r;
-  logic                           rdata_keep_r;
-  logic                           rdata_first;
-  logic                           rdata_accept;
-  logic                           rdata_stray;
-  logic                           dec_in_valid;
-  rd_addr_t                       line_addr_r;
-  rd_addr_t                       log_addr_r;
+  logic                            rdata_valid_r;
+  logic       [    PHY_DATA_W-1:0] rdata_r;
+  logic                            rdata_second_r;
+  logic                            rdata_keep_r;
+  logic                            rdata_first;
+  logic                            rdata_accept;
+  logic                            rdata_stray;
+  logic                            dec_in_valid;
+  rd_addr_t                        line_addr_r;
+  rd_addr_t                        log_addr_r;
 
   // Decoder output and error records
-  logic                           dec_valid;
-  dec_line_t                      dec_line;
-  logic                           stray_pending_r;
-  logic                           log_valid_r;
-  log_rec_t                       log_rec_r;
+  logic                            dec_valid;
+  dec_line_t                       dec_line;
+  logic                            stray_pending_r;
+  logic                            log_valid_r;
+  log_rec_t                        log_rec_r;
 
   // Register the row command port
   always_ff @(posedge i_clk) begin
@@ -226,10 +227,12 @@ module qz_phy_if
     end
   end
 
-  // Hold write data until it is due
+  // Hold write data until it is due. The poison flags sit in their own
+  // register so that the data array stays within the size kept in flops.
   assign wr_push = i_wr_data_valid;
-  assign wr_pop  = wr_second_r;
-  assign wr_head = wr_mem_r[wr_rptr_r];
+  assign wr_pop = wr_second_r;
+  assign wr_head.data = wr_mem_r[wr_rptr_r];
+  assign wr_head.poison = wr_poison_r[wr_rptr_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -249,7 +252,8 @@ module qz_phy_if
 
   always_ff @(posedge i_clk) begin
     if (wr_push) begin
-      wr_mem_r[wr_wptr_r] <= i_wr_data;
+      wr_mem_r[wr_wptr_r]    <= i_wr_data.data;
+      wr_poison_r[wr_wptr_r] <= i_wr_data.poison;
     end
   end
 
