@@ -112,7 +112,10 @@ ReadPtr AxiMaster::read_lines(int id, uint64_t line, int lines) {
 
 void AxiMaster::drive(AxiPins& pins) {
   // Write address
-  if (!aw_on_ && !aw_queue_.empty() && !chance(aw_gap)) aw_on_ = true;
+  if (!aw_on_ && !aw_queue_.empty() && !chance(aw_gap)) {
+    aw_on_ = true;
+    aw_attr_ = rng_();
+  }
   pins.awvalid = aw_on_;
   if (aw_on_) {
     const auto& txn = *aw_queue_.front();
@@ -122,9 +125,10 @@ void AxiMaster::drive(AxiPins& pins) {
     pins.awsize = txn.size;
     pins.awburst = static_cast<int>(txn.burst);
     pins.awlock = txn.lock;
-    pins.awcache = static_cast<int>(rng_() & 15);
-    pins.awprot = static_cast<int>(rng_() & 7);
-    pins.awqos = static_cast<int>(rng_() & 15);
+    // Attributes the controller ignores are random but held until the handshake
+    pins.awcache = static_cast<int>(aw_attr_ & 15);
+    pins.awprot = static_cast<int>((aw_attr_ >> 4) & 7);
+    pins.awqos = static_cast<int>((aw_attr_ >> 8) & 15);
     pins.awuser = txn.fence;
   }
 
@@ -139,7 +143,10 @@ void AxiMaster::drive(AxiPins& pins) {
   }
 
   // Read address
-  if (!ar_on_ && !ar_queue_.empty() && !chance(ar_gap)) ar_on_ = true;
+  if (!ar_on_ && !ar_queue_.empty() && !chance(ar_gap)) {
+    ar_on_ = true;
+    ar_attr_ = rng_();
+  }
   pins.arvalid = ar_on_;
   if (ar_on_) {
     const auto& txn = *ar_queue_.front();
@@ -149,9 +156,9 @@ void AxiMaster::drive(AxiPins& pins) {
     pins.arsize = txn.size;
     pins.arburst = static_cast<int>(txn.burst);
     pins.arlock = txn.lock;
-    pins.arcache = static_cast<int>(rng_() & 15);
-    pins.arprot = static_cast<int>(rng_() & 7);
-    pins.arqos = static_cast<int>(rng_() & 15);
+    pins.arcache = static_cast<int>(ar_attr_ & 15);
+    pins.arprot = static_cast<int>((ar_attr_ >> 4) & 7);
+    pins.arqos = static_cast<int>((ar_attr_ >> 8) & 15);
   }
 
   pins.bready = !chance(bready_low);

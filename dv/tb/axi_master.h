@@ -83,6 +83,8 @@ class AxiMaster {
   bool aw_on_ = false;
   bool w_on_ = false;
   bool ar_on_ = false;
+  uint64_t aw_attr_ = 0;
+  uint64_t ar_attr_ = 0;
   int w_beat_ = 0;
 
   // Held response state, for the stability checks
