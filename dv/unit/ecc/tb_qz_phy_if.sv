@@ -119,6 +119,8 @@ module tb_qz_phy_if;
   longint                       rd_last_end;
   raw_line_t                    stray_beats;
   logic                         stray_pending;
+  bit                           stray_allowed;
+  int                           stray_seen;
 
   qz_phy_if #(
       .NUM_RANKS(NUM_RANKS),
@@ -382,7 +384,9 @@ module tb_qz_phy_if;
           end
         end
       end
-      if (log_valid) begin
+      if (log_valid && stray_allowed && log_rec.kind == LOG_STRAY_DATA) begin
+        stray_seen++;
+      end else if (log_valid) begin
         if (log_expect_q.size() == 0) begin
           record(1'b0, $sformatf("unexpected error record of kind %s", log_rec.kind.name()));
         end else begin
@@ -409,7 +413,7 @@ module tb_qz_phy_if;
   endtask
 
   // Random commands at full rate: a column command at most every second cycle
-  task automatic run_traffic(int cycles, int rd_percent);
+  task automatic run_traffic(int cycles, int rd_percent, bit drain = 1'b1);
     int col_gap;
     col_gap = 0;
     for (int n = 0; n < cycles; n++) begin
@@ -473,9 +477,41 @@ module tb_qz_phy_if;
       end
       issue(row, col);
     end
-    idle(4 * RD_DEPTH + 40);
-    record(rd_expect_q.size() == 0 && rd_return_q.size() == 0 && wr_due_q.size() == 0,
-           "traffic did not drain");
+    if (drain) begin
+      idle(4 * RD_DEPTH + 40);
+      record(rd_expect_q.size() == 0 && rd_return_q.size() == 0 && wr_due_q.size() == 0,
+             "traffic did not drain");
+    end
+  endtask
+
+  // Reset with reads and writes in flight; the PHY keeps returning the old reads
+  task automatic run_reset();
+    $display("reset in mid-traffic");
+    rd_latency = 20;
+    run_traffic(200, 60, 1'b0);
+    rst_n <= 1'b0;
+    issue('{cmd: ROW_NOP, default: '0}, '0);
+    wr_sched_q.delete();
+    wr_due_q.delete();
+    rd_sent_q.delete();
+    rd_expect_q.delete();
+    rd_started_q.delete();
+    log_expect_q.delete();
+    outstanding   = 0;
+    stray_allowed = 1;
+    idle(2);
+    rst_n <= 1'b1;
+    record(rd_return_q.size() != 0, "no read data in flight at the reset");
+
+    // Old data must be dropped, never decoded
+    while (rd_return_q.size() != 0) begin
+      idle(1);
+    end
+    idle(8);
+    record(stray_seen != 0, "old read data not reported as stray");
+    stray_allowed = 0;
+    rd_latency = 6;
+    run_traffic(TRAFFIC_CYCLES, 50);
   endtask
 
   // Read data while no read is outstanding
@@ -513,6 +549,8 @@ module tb_qz_phy_if;
     outstanding   = 0;
     rd_last_end   = 0;
     stray_pending = 1'b0;
+    stray_allowed = 1'b0;
+    stray_seen    = 0;
     rst_n         = 1'b0;
     timing        = '0;
     timing.wl     = 8'd5;
@@ -560,6 +598,7 @@ module tb_qz_phy_if;
     dev_mark[1] = '0;
 
     run_credit();
+    run_reset();
     run_stray();
 
     record(log_expect_q.size() == 0, "error records missing");
