@@ -87,6 +87,10 @@ synth-units:
 PNR_UNIT ?= qz_wq
 PNR_TARGET ?= grt
 PNR_DIR = $(SYN_DIR)/pnr_$(PNR_UNIT)
+PNR_RESULTS = results/asap7/$(PNR_UNIT)/base
+
+# Give PNR_REUSE=1 to go on from the last finished stage with the netlist already copied
+PNR_KEEP = $(if $(PNR_REUSE),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc)
 
 pnr-check: synth-check
 	@test -f $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v || \
@@ -95,6 +99,6 @@ pnr-check: synth-check
 pnr: pnr-check
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr: $(PNR_UNIT) to $(PNR_TARGET) in $(PNR_DIR)"
-	+$(call PNR_RUN,syn/config.mk,$(PNR_DIR),$(PNR_TARGET)) \
+	+$(call PNR_RUN,syn/config.mk,$(PNR_DIR),$(PNR_TARGET)) $(PNR_KEEP) \
 	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(abspath $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v) \
 	  PNR_SDC=$(abspath $(SYN_SDC)) RAM_MACROS="$(RAM_MACROS)"
