@@ -1,0 +1,688 @@
+// Write queue
+
+module qz_wq
+  import qz_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    // Only the write-age cap is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sched_cfg_t i_sched_cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Line writes from the front end
+    input  logic     i_wr_valid,
+    output logic     o_wr_ready,
+    input  wr_line_t i_wr_line,
+
+    // Lookup by the read queue
+    input  logic                      i_lookup_valid,
+    input  dram_addr_t                i_lookup_addr,
+    output logic                      o_lookup_hit,
+    output logic       [WQ_IDX_W-1:0] o_lookup_slot,
+
+    // Forwards to the read queue
+    output logic       [WQ_DEPTH-1:0] o_fwd_ok,
+    input  logic                      i_fwd_req_valid,
+    output logic                      o_fwd_req_ready,
+    input  logic       [WQ_IDX_W-1:0] i_fwd_req_slot,
+    input  logic       [   TAG_W-1:0] i_fwd_req_tag,
+    output logic                      o_fwd_ret_valid,
+    output logic       [   TAG_W-1:0] o_fwd_ret_tag,
+    output logic                      o_fwd_ret_poison,
+    output line_data_t                o_fwd_ret_data,
+
+    // Bank table and row commands
+    input bank_state_t [NUM_BANK_IDX-1:0] i_bank_state,
+    input logic        [NUM_BANK_IDX-1:0] i_can_act,
+    input logic        [NUM_BANK_IDX-1:0] i_can_pre,
+    input logic        [NUM_BANK_IDX-1:0] i_can_rd,
+    input logic        [NUM_BANK_IDX-1:0] i_can_wr,
+    input logic        [NUM_BANK_IDX-1:0] i_bank_has_hit,
+    input logic                           i_row_bcast_valid,
+    input row_issue_t                     i_row_bcast,
+    input logic                           i_write_mode,
+
+    // Candidates and takes
+    output col_cand_t o_wr_col_cand,
+    input  logic      i_wr_col_take,
+    output col_cand_t o_rmw_col_cand,
+    input  logic      i_rmw_col_take,
+    output row_cand_t o_wq_row_cand,
+    // Row commands reach the entries through the row broadcast
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      i_wq_row_take,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Write data for the PHY interface
+    output logic     o_wr_data_valid,
+    output wr_data_t o_wr_data,
+
+    // Decoded lines
+    input logic      i_dec_valid,
+    // Error location fields are for the error log
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dec_line_t i_dec_line,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Status
+    output logic [ QUEUE_CNT_W-1:0] o_count,
+    output logic                    o_aged,
+    output logic [NUM_BANK_IDX-1:0] o_hit_any,
+    output logic [NUM_BANK_IDX-1:0] o_hit_multi,
+    output logic                    o_empty
+);
+
+  localparam int DEPTH = WQ_DEPTH;
+  localparam int IDX_W = WQ_IDX_W;
+  // A slot can hold one pending forward per read-queue entry
+  localparam int FWD_CNT_W = TAG_W + 1;
+  localparam int FILL_DEPTH = 2;
+  localparam int FILL_W = IDX_W + $bits(verdict_e) + LINE_BITS;
+  localparam int PICK_WR = 0;
+  localparam int PICK_RMW = 1;
+  localparam int PICK_ROW = 2;
+  localparam int PICKS = 3;
+
+  typedef logic [IDX_W-1:0] slot_t;
+  typedef logic [FWD_CNT_W-1:0] fwd_cnt_t;
+  typedef logic [CAP_W-1:0] wait_t;
+
+  // Lowest set bit of a slot vector
+  function automatic slot_t lowest(input logic [DEPTH-1:0] vec);
+    lowest = '0;
+    for (int i = DEPTH - 1; i >= 0; i--) begin
+      if (vec[i]) lowest = slot_t'(i);
+    end
+  endfunction
+
+  // Index of a one-hot slot vector
+  function automatic slot_t encode(input logic [DEPTH-1:0] vec);
+    encode = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (vec[i]) encode |= slot_t'(i);
+    end
+  endfunction
+
+  // Entry state
+  logic       [      DEPTH-1:0]            valid_r;
+  logic       [      DEPTH-1:0]            valid_nxt;
+  logic       [      DEPTH-1:0]            issued_r;
+  logic       [      DEPTH-1:0]            issued_nxt;
+  logic       [      DEPTH-1:0]            newest_r;
+  logic       [      DEPTH-1:0]            newest_nxt;
+  logic       [      DEPTH-1:0]            filled_r;
+  logic       [      DEPTH-1:0]            filled_nxt;
+  logic       [      DEPTH-1:0]            rmw_out_r;
+  logic       [      DEPTH-1:0]            rmw_out_nxt;
+  logic       [      DEPTH-1:0]            rmw_retry_r;
+  logic       [      DEPTH-1:0]            rmw_retry_nxt;
+  logic       [      DEPTH-1:0]            poison_r;
+  logic       [      DEPTH-1:0]            poison_nxt;
+  fwd_cnt_t                                fwd_cnt_r      [DEPTH];
+  fwd_cnt_t                                fwd_cnt_nxt    [DEPTH];
+  wait_t                                   wait_r         [DEPTH];
+  wait_t                                   wait_nxt       [DEPTH];
+  dram_addr_t [      DEPTH-1:0]            addr_r;
+  line_strb_t                              strb_r         [DEPTH];
+  line_strb_t                              strb_nxt       [DEPTH];
+
+  // Per-entry conditions
+  logic       [      DEPTH-1:0]            full;
+  logic       [      DEPTH-1:0]            complete;
+  logic       [      DEPTH-1:0]            needs_rmw;
+  logic       [      DEPTH-1:0]            aged;
+  logic       [      DEPTH-1:0]            fwd_pend;
+  logic       [      DEPTH-1:0]            busy;
+  logic       [      DEPTH-1:0]            row_hit;
+  logic       [      DEPTH-1:0]            bank_open;
+  logic       [      DEPTH-1:0]            hit_eff;
+  logic       [      DEPTH-1:0]            row_need;
+  logic       [      DEPTH-1:0]            row_cmd_pre;
+  bank_idx_t  [      DEPTH-1:0]            bank;
+
+  // Insertion
+  logic       [      DEPTH-1:0]            wr_line_match;
+  logic       [      DEPTH-1:0]            wr_open_match;
+  logic                                    wr_open_any;
+  slot_t                                   wr_open_slot;
+  logic                                    wr_open_taken;
+  logic                                    wr_merge_ok;
+  logic                                    has_free;
+  slot_t                                   free_slot;
+  logic                                    room;
+  logic                                    wr_accept;
+  logic                                    wr_merge;
+  logic                                    wr_alloc;
+
+  // Lookup and forwards
+  logic       [      DEPTH-1:0]            lookup_match;
+  logic       [      DEPTH-1:0]            lookup_inc;
+  logic                                    fwd_slot_ok;
+  logic                                    fwd_port_ready;
+  logic                                    fwd_take;
+
+  // RMW fills
+  logic                                    fill_push;
+  logic                                    fill_full;
+  logic                                    fill_valid;
+  logic       [     FILL_W-1:0]            fill_head;
+  slot_t                                   fill_slot;
+  verdict_e                                fill_verdict;
+  line_data_t                              fill_data;
+  logic                                    fill_pop;
+  logic                                    fill_discard;
+  logic                                    fill_retry;
+  logic                                    fill_merge;
+  logic                                    fill_poison;
+
+  // Merge pipeline input
+  logic                                    pipe_ready;
+  logic                                    op_valid;
+  slot_t                                   op_slot;
+  logic                                    op_read;
+  line_strb_t                              op_mask;
+  line_data_t                              op_data;
+
+  // WR read-out
+  logic                                    rdout_valid_r;
+  slot_t                                   rdout_slot_r;
+
+  // Retirement
+  logic       [      DEPTH-1:0]            freeable;
+  logic                                    retire;
+  slot_t                                   retire_slot;
+  logic       [QUEUE_CNT_W-1:0]            count_r;
+  logic                                    aged_r;
+
+  // Picks and candidates
+  logic       [      PICKS-1:0][DEPTH-1:0] pick_req;
+  logic       [      PICKS-1:0][DEPTH-1:0] pick_grant;
+  col_cand_t                               wr_cand_r;
+  col_cand_t                               wr_cand_nxt;
+  col_cand_t                               rmw_cand_r;
+  col_cand_t                               rmw_cand_nxt;
+  row_cand_t                               row_cand_r;
+  row_cand_t                               row_cand_nxt;
+  slot_t                                   wr_pick;
+  slot_t                                   rmw_pick;
+  slot_t                                   row_pick;
+  logic       [      DEPTH-1:0]            hit_pending;
+
+  // Derive per-entry conditions
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      bank[e]        = {addr_r[e].rank, addr_r[e].bg, addr_r[e].bank};
+      full[e]        = &strb_r[e];
+      complete[e]    = full[e] || filled_r[e];
+      needs_rmw[e]   = valid_r[e] && !issued_r[e] && !complete[e] && !rmw_out_r[e];
+      aged[e]        = wait_r[e] > i_sched_cfg.write_age_cap;
+      fwd_pend[e]    = fwd_cnt_r[e] != '0;
+      bank_open[e]   = i_bank_state[bank[e]].open;
+      hit_eff[e]     = row_hit[e] && bank_open[e];
+      row_need[e]    = valid_r[e] && !issued_r[e] && !hit_eff[e] && (complete[e] || needs_rmw[e]);
+      row_cmd_pre[e] = bank_open[e];
+      hit_pending[e] = valid_r[e] && !issued_r[e] && hit_eff[e];
+    end
+  end
+
+  // Find the line's unissued entry
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      wr_line_match[e] = valid_r[e] && addr_r[e] == i_wr_line.addr;
+      wr_open_match[e] = wr_line_match[e] && !issued_r[e];
+    end
+  end
+
+  assign wr_open_any = |wr_open_match;
+  assign wr_open_slot = encode(wr_open_match);
+  assign has_free = !(&valid_r);
+  assign free_slot = lowest(~valid_r);
+
+  // A WR issuing this cycle closes its entry, so a same-cycle write opens a new one
+  assign wr_open_taken = i_wr_col_take && wr_cand_r.idx == wr_open_slot;
+  assign wr_merge_ok = wr_open_any && !wr_open_taken;
+
+  // Accept a merge into a full queue only when no WR of that entry can issue now
+  assign room = has_free || (wr_open_any && !(wr_cand_r.valid && wr_cand_r.idx == wr_open_slot));
+
+  // The decoder cannot wait, so pending fills go ahead of host writes
+  assign o_wr_ready = i_rst_n && pipe_ready && !fill_valid && room;
+  assign wr_accept = i_wr_valid && o_wr_ready;
+  assign wr_merge = wr_accept && wr_merge_ok;
+  assign wr_alloc = wr_accept && !wr_merge_ok;
+
+  // Look up the newest entry of a line for the read queue
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      lookup_match[e] = valid_r[e] && newest_r[e] && addr_r[e] == i_lookup_addr;
+    end
+  end
+
+  assign lookup_inc      = i_lookup_valid ? lookup_match : '0;
+  assign o_lookup_hit    = i_lookup_valid && (|lookup_match);
+  assign o_lookup_slot   = encode(lookup_match);
+
+  // Forward once the slot is complete and no merge of it is in flight
+  assign o_fwd_ok        = valid_r & complete & ~busy;
+  assign fwd_slot_ok     = o_fwd_ok[i_fwd_req_slot];
+  assign o_fwd_req_ready = fwd_port_ready && fwd_slot_ok;
+  assign fwd_take        = i_fwd_req_valid && o_fwd_req_ready;
+
+  // Queue RMW returns
+  assign fill_push       = i_dec_valid && i_dec_line.src == SRC_RMW;
+
+  qz_fe_fifo #(
+      .WIDTH(FILL_W),
+      .DEPTH(FILL_DEPTH)
+  ) u_fill_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (fill_push),
+      .i_data ({i_dec_line.idx, i_dec_line.verdict, i_dec_line.data}),
+      .o_full (fill_full),
+      .i_pop  (fill_pop),
+      .o_valid(fill_valid),
+      .o_data (fill_head)
+  );
+
+  assign {fill_slot, fill_verdict, fill_data} = fill_head;
+
+  // Decide a fill: drop it for a full entry, retry once, or merge the old bytes
+  assign fill_pop = fill_valid && pipe_ready;
+  assign fill_discard = full[fill_slot];
+  assign fill_retry = !fill_discard && fill_verdict == VERDICT_UNCORR && !rmw_retry_r[fill_slot];
+  assign fill_merge = !fill_discard && !fill_retry;
+  assign fill_poison = fill_verdict == VERDICT_UNCORR || fill_verdict == VERDICT_POISON;
+
+  // Feed the merge pipeline; a new slot has nothing to read
+  always_comb begin
+    if (fill_valid) begin
+      op_valid = fill_pop && fill_merge;
+      op_slot  = fill_slot;
+      op_read  = 1'b1;
+      op_mask  = ~strb_r[fill_slot];
+      op_data  = fill_data;
+    end else begin
+      op_valid = wr_accept;
+      op_slot  = wr_merge_ok ? wr_open_slot : free_slot;
+      op_read  = wr_merge_ok;
+      op_mask  = i_wr_line.strb;
+      op_data  = i_wr_line.data;
+    end
+  end
+
+  qz_wq_merge u_merge (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_op_valid      (op_valid),
+      .o_op_ready      (pipe_ready),
+      .i_op_slot       (op_slot),
+      .i_op_read       (op_read),
+      .i_op_mask       (op_mask),
+      .i_op_data       (op_data),
+      .o_busy          (busy),
+      .i_rdout_valid   (rdout_valid_r),
+      .i_rdout_slot    (rdout_slot_r),
+      .i_rdout_poison  (poison_r[rdout_slot_r]),
+      .o_wr_data_valid (o_wr_data_valid),
+      .o_wr_data       (o_wr_data),
+      .i_fwd_valid     (i_fwd_req_valid && fwd_slot_ok),
+      .o_fwd_ready     (fwd_port_ready),
+      .i_fwd_slot      (i_fwd_req_slot),
+      .i_fwd_tag       (i_fwd_req_tag),
+      .i_fwd_poison    (poison_r[i_fwd_req_slot]),
+      .o_fwd_ret_valid (o_fwd_ret_valid),
+      .o_fwd_ret_tag   (o_fwd_ret_tag),
+      .o_fwd_ret_poison(o_fwd_ret_poison),
+      .o_fwd_ret_data  (o_fwd_ret_data)
+  );
+
+  // Read the WR data in the cycle after the take
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdout_valid_r <= 1'b0;
+    end else begin
+      rdout_valid_r <= i_wr_col_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_col_take) begin
+      rdout_slot_r <= wr_cand_r.idx;
+    end
+  end
+
+  // Free one slot a cycle once its data has left and nothing still needs it
+  assign freeable    = valid_r & issued_r & ~rmw_out_r & ~fwd_pend & ~lookup_inc;
+  assign retire      = |freeable;
+  assign retire_slot = lowest(freeable);
+
+  // Next entry state
+  always_comb begin
+    valid_nxt     = valid_r;
+    issued_nxt    = issued_r;
+    newest_nxt    = newest_r;
+    filled_nxt    = filled_r;
+    rmw_out_nxt   = rmw_out_r;
+    rmw_retry_nxt = rmw_retry_r;
+    poison_nxt    = poison_r;
+    strb_nxt      = strb_r;
+
+    // Count forwards and waiting time
+    for (int e = 0; e < DEPTH; e++) begin
+      fwd_cnt_nxt[e] = fwd_cnt_r[e] + fwd_cnt_t'(lookup_inc[e])
+          - fwd_cnt_t'(fwd_take && i_fwd_req_slot == slot_t'(e));
+      wait_nxt[e] = wait_r[e];
+      if (valid_r[e] && !issued_r[e] && !(&wait_r[e])) begin
+        wait_nxt[e] = wait_r[e] + 1'b1;
+      end
+    end
+
+    if (retire) begin
+      valid_nxt[retire_slot] = 1'b0;
+    end
+
+    // Open a new entry, which becomes the newest of its line
+    if (wr_alloc) begin
+      newest_nxt &= ~wr_line_match;
+      valid_nxt[free_slot]     = 1'b1;
+      issued_nxt[free_slot]    = 1'b0;
+      newest_nxt[free_slot]    = 1'b1;
+      filled_nxt[free_slot]    = 1'b0;
+      rmw_out_nxt[free_slot]   = 1'b0;
+      rmw_retry_nxt[free_slot] = 1'b0;
+      poison_nxt[free_slot]    = 1'b0;
+      strb_nxt[free_slot]      = i_wr_line.strb;
+      wait_nxt[free_slot]      = '0;
+    end
+
+    // Merge strobes; a full line no longer carries the old line's poison
+    if (wr_merge) begin
+      strb_nxt[wr_open_slot] = strb_r[wr_open_slot] | i_wr_line.strb;
+      if (&strb_nxt[wr_open_slot]) begin
+        poison_nxt[wr_open_slot] = 1'b0;
+      end
+    end
+
+    if (i_wr_col_take) begin
+      issued_nxt[wr_cand_r.idx] = 1'b1;
+    end
+
+    if (i_rmw_col_take) begin
+      rmw_out_nxt[rmw_cand_r.idx] = 1'b1;
+    end
+
+    if (fill_pop) begin
+      rmw_out_nxt[fill_slot] = 1'b0;
+      if (fill_retry) begin
+        rmw_retry_nxt[fill_slot] = 1'b1;
+      end
+      if (fill_merge) begin
+        filled_nxt[fill_slot] = 1'b1;
+        poison_nxt[fill_slot] = fill_poison;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r     <= '0;
+      issued_r    <= '0;
+      newest_r    <= '0;
+      filled_r    <= '0;
+      rmw_out_r   <= '0;
+      rmw_retry_r <= '0;
+      poison_r    <= '0;
+      for (int e = 0; e < DEPTH; e++) begin
+        fwd_cnt_r[e] <= '0;
+        wait_r[e]    <= '0;
+      end
+    end else begin
+      valid_r     <= valid_nxt;
+      issued_r    <= issued_nxt;
+      newest_r    <= newest_nxt;
+      filled_r    <= filled_nxt;
+      rmw_out_r   <= rmw_out_nxt;
+      rmw_retry_r <= rmw_retry_nxt;
+      poison_r    <= poison_nxt;
+      fwd_cnt_r   <= fwd_cnt_nxt;
+      wait_r      <= wait_nxt;
+    end
+  end
+
+  // Strobes and line address are written when a slot opens
+  always_ff @(posedge i_clk) begin
+    strb_r <= strb_nxt;
+    if (wr_alloc) begin
+      addr_r[free_slot] <= i_wr_line.addr;
+    end
+  end
+
+  qz_wq_row_hit #(
+      .ENTRIES(DEPTH)
+  ) u_row_hit (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_entry_addr     (addr_r),
+      .i_alloc_valid    (wr_alloc),
+      .i_alloc_idx      (free_slot),
+      .i_alloc_addr     (i_wr_line.addr),
+      .i_bank_state     (i_bank_state),
+      .i_row_bcast_valid(i_row_bcast_valid),
+      .i_row_bcast      (i_row_bcast),
+      .o_row_hit        (row_hit)
+  );
+
+  // Eligibility of each pick; the registered candidate sits out one pick
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      pick_req[PICK_WR][e] = valid_r[e] && !issued_r[e] && complete[e] && !busy[e]
+          && hit_eff[e] && i_can_wr[bank[e]]
+          && !(wr_cand_r.valid && wr_cand_r.idx == slot_t'(e));
+      pick_req[PICK_RMW][e] = needs_rmw[e] && hit_eff[e] && i_can_rd[bank[e]]
+          && !(rmw_cand_r.valid && rmw_cand_r.idx == slot_t'(e));
+      pick_req[PICK_ROW][e] = row_need[e] && (needs_rmw[e] || i_write_mode)
+          && (bank_open[e] ? i_can_pre[bank[e]] && (!i_bank_has_hit[bank[e]]
+              || aged[e] || fwd_pend[e]) : i_can_act[bank[e]])
+          && !(row_cand_r.valid && row_cand_r.idx == slot_t'(e));
+    end
+  end
+
+  qz_wq_age_matrix #(
+      .ENTRIES(DEPTH),
+      .PICKS  (PICKS)
+  ) u_age (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc_valid(wr_alloc),
+      .i_alloc_idx  (free_slot),
+      .i_req        (pick_req),
+      .o_grant      (pick_grant)
+  );
+
+  assign wr_pick  = encode(pick_grant[PICK_WR]);
+  assign rmw_pick = encode(pick_grant[PICK_RMW]);
+  assign row_pick = encode(pick_grant[PICK_ROW]);
+
+  // Register the picks
+  always_comb begin
+    wr_cand_nxt  = '0;
+    rmw_cand_nxt = '0;
+    row_cand_nxt = '0;
+    if (|pick_grant[PICK_WR]) begin
+      wr_cand_nxt.valid  = 1'b1;
+      wr_cand_nxt.idx    = wr_pick;
+      wr_cand_nxt.addr   = addr_r[wr_pick];
+      wr_cand_nxt.urgent = aged[wr_pick];
+    end
+    if (|pick_grant[PICK_RMW]) begin
+      rmw_cand_nxt.valid  = 1'b1;
+      rmw_cand_nxt.idx    = rmw_pick;
+      rmw_cand_nxt.addr   = addr_r[rmw_pick];
+      rmw_cand_nxt.urgent = fwd_pend[rmw_pick];
+    end
+    if (|pick_grant[PICK_ROW]) begin
+      row_cand_nxt.valid  = 1'b1;
+      row_cand_nxt.cmd    = row_cmd_pre[row_pick] ? ROW_PRE : ROW_ACT;
+      row_cand_nxt.idx    = row_pick;
+      row_cand_nxt.addr   = addr_r[row_pick];
+      row_cand_nxt.urgent = aged[row_pick] || fwd_pend[row_pick];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_cand_r  <= '0;
+      rmw_cand_r <= '0;
+      row_cand_r <= '0;
+    end else begin
+      wr_cand_r  <= wr_cand_nxt;
+      rmw_cand_r <= rmw_cand_nxt;
+      row_cand_r <= row_cand_nxt;
+    end
+  end
+
+  // Hold back a candidate that changed since its pick
+  always_comb begin
+    o_wr_col_cand = wr_cand_r;
+    o_wr_col_cand.valid = wr_cand_r.valid && !busy[wr_cand_r.idx];
+    o_rmw_col_cand = rmw_cand_r;
+    o_rmw_col_cand.valid = rmw_cand_r.valid && needs_rmw[rmw_cand_r.idx];
+    o_wq_row_cand = row_cand_r;
+    o_wq_row_cand.valid  = row_cand_r.valid && row_need[row_cand_r.idx]
+        && (i_write_mode || needs_rmw[row_cand_r.idx]);
+  end
+
+  // Status
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      aged_r  <= 1'b0;
+    end else begin
+      count_r <= count_r + QUEUE_CNT_W'(wr_alloc) - QUEUE_CNT_W'(retire);
+      aged_r  <= |(valid_r & ~issued_r & aged);
+    end
+  end
+
+  assign o_count = count_r;
+  assign o_empty = count_r == '0;
+  assign o_aged  = aged_r;
+
+  qz_wq_bank_hits #(
+      .ENTRIES(DEPTH)
+  ) u_bank_hits (
+      .i_hit  (hit_pending),
+      .i_bank (bank),
+      .o_any  (o_hit_any),
+      .o_multi(o_hit_multi)
+  );
+
+`ifndef SYNTHESIS
+  // Handshakes
+  a_wr_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_valid && !o_wr_ready |=> i_wr_valid && $stable(
+      i_wr_line
+  ))
+  else $error("line write changed before it was accepted");
+
+  a_fwd_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fwd_req_valid && !o_fwd_req_ready |=> i_fwd_req_valid
+          && $stable(
+      i_fwd_req_slot
+  ) && $stable(
+      i_fwd_req_tag
+  ))
+  else $error("forward request changed before it was accepted");
+
+  a_wr_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_col_take |-> o_wr_col_cand.valid)
+  else $error("WR take without a candidate");
+
+  a_rmw_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rmw_col_take |-> o_rmw_col_cand.valid)
+  else $error("RMW take without a candidate");
+
+  a_row_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wq_row_take |-> o_wq_row_cand.valid)
+  else $error("row take without a candidate");
+
+  a_one_col_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_col_take && i_rmw_col_take))
+  else $error("two column takes in one cycle");
+
+  a_wr_data_timing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_col_take |-> ##2 o_wr_data_valid)
+  else $error("WR data not two cycles after the take");
+
+  a_wr_data_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_data_valid |-> $past(
+      i_wr_col_take, 2
+  ))
+  else $error("WR data without a take");
+
+  // Entry invariants
+  a_one_open_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_open_match))
+  else $error("two unissued entries of one line");
+
+  a_one_newest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lookup_match))
+  else $error("two newest entries of one line");
+
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_alloc |-> !valid_r[free_slot])
+  else $error("new entry in an occupied slot");
+
+  a_fwd_no_underflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fwd_take |-> fwd_cnt_r[i_fwd_req_slot] != '0)
+  else $error("forward taken with no pending forward");
+
+  a_fwd_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_lookup_valid && o_lookup_hit |-> !(&fwd_cnt_r[o_lookup_slot]))
+  else $error("pending-forward count overflow");
+
+  a_retire_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire |-> issued_r[retire_slot] && !rmw_out_r[retire_slot]
+          && fwd_cnt_r[retire_slot] == '0)
+  else $error("slot freed while still in use");
+
+  a_retire_rmw_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      retire |-> !(fill_valid && fill_slot == retire_slot))
+  else $error("slot freed with its RMW return still queued");
+
+  a_retire_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retire |-> !busy[retire_slot])
+  else $error("slot freed with a merge in flight");
+
+  a_rmw_return_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_push |-> valid_r[i_dec_line.idx] && rmw_out_r[i_dec_line.idx])
+  else $error("RMW return for a slot without an outstanding read");
+
+  a_fill_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_push |-> !fill_full)
+  else $error("RMW return FIFO overflow");
+
+  a_merge_unissued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_merge |-> valid_r[wr_open_slot] && !issued_r[wr_open_slot])
+  else $error("merge into an issued entry");
+
+  a_wr_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_wr_col_take |-> complete[wr_cand_r.idx] && !issued_r[wr_cand_r.idx])
+  else $error("WR of an incomplete or issued entry");
+
+  a_count_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) == $countones(valid_r))
+  else $error("occupancy count differs from the valid slots");
+`endif
+
+endmodule
