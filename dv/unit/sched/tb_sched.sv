@@ -234,6 +234,7 @@ module tb_sched;
     int refsb_count;
     int debt;
     int interval_count;
+    int owed_cycles;
   } chk_rank_t;
 
   chk_bank_t cb[NUM_BANK_IDX];
@@ -286,6 +287,7 @@ module tb_sched;
       cr[r].refsb_count = 0;
       cr[r].debt = 0;
       cr[r].interval_count = 0;
+      cr[r].owed_cycles = 0;
     end
   endtask
 
@@ -403,7 +405,7 @@ module tb_sched;
   endtask
 
   task automatic check_col(input col_issue_t ci, input row_issue_t ri, input longint c,
-                           input int entry_row);
+                           input int entry_row, input bit other_hit);
     longint d;
     int r;
     int g;
@@ -471,9 +473,10 @@ module tb_sched;
     end
 
     // Auto-precharge acts as a PRE at the earliest cycle tRTP or tWR and tRAS allow
-    if (ci.ap && cb[b].open) begin
+    if (cb[b].open) begin
       longint pre_cycle;
       longint p;
+      bit ap_legal;
       if (ci.cmd == COL_RD) begin
         pre_cycle = c + longint'(timing.rtp);
         if (cb[b].t_act / 4 + longint'(timing.ras) > pre_cycle) begin
@@ -483,18 +486,44 @@ module tb_sched;
         pre_cycle = c + longint'(timing.wr);
       end
       p = 4 * pre_cycle;
-      need("auto-precharge tRAS", p, cb[b].t_act, int'(timing.ras), 1'b0, 1'b0);
-      need("auto-precharge tRTP", p, cb[b].t_rd, int'(timing.rtp), 1'b1, 1'b0);
-      need("auto-precharge tWR", p, cb[b].t_wr, int'(timing.wr), 1'b1, 1'b0);
-      cb[b].open = 1'b0;
-      cb[b].t_pre = p;
-      cb[b].ap_until = p;
+      ap_legal = (p - cb[b].t_act >= min_clocks(int'(timing.ras), 1'b0, 1'b0)) &&
+          (p - cb[b].t_rd >= min_clocks(int'(timing.rtp), 1'b1, 1'b0)) &&
+          (p - cb[b].t_wr >= min_clocks(int'(timing.wr), 1'b1, 1'b0));
+
+      // Close the row exactly when no other queued request hits it
+      if (ci.ap && other_hit) fail($sformatf("auto-precharge on bank %0d with other hits", b));
+      if (!ci.ap && !other_hit && ap_legal) begin
+        fail($sformatf("auto-precharge missed on bank %0d", b));
+      end
+      if (ci.ap) begin
+        need("auto-precharge tRAS", p, cb[b].t_act, int'(timing.ras), 1'b0, 1'b0);
+        need("auto-precharge tRTP", p, cb[b].t_rd, int'(timing.rtp), 1'b1, 1'b0);
+        need("auto-precharge tWR", p, cb[b].t_wr, int'(timing.wr), 1'b1, 1'b0);
+        cb[b].open = 1'b0;
+        cb[b].t_pre = p;
+        cb[b].ap_until = p;
+      end
     end
   endtask
 
   // Refresh debt, counted from the first running cycle
-  task automatic check_debt();
+  // A rank at its postponement limit must see a REF within one refresh step,
+  // whatever the traffic.
+  int step_bound;
+
+  task automatic check_debt(input row_issue_t ri);
     for (int r = 0; r < NUM_RANKS; r++) begin
+      bit refreshed;
+      refreshed = (ri.cmd == ROW_REFAB || ri.cmd == ROW_REFSB) && (int'(ri.rank) == r);
+      if (refreshed || cr[r].debt < ((cfg.ref_postpone == 0) ? 1 : int'(cfg.ref_postpone))) begin
+        cr[r].owed_cycles = 0;
+      end else begin
+        cr[r].owed_cycles++;
+        if (cr[r].owed_cycles == step_bound) begin
+          fail($sformatf("rank %0d at its refresh limit for %0d cycles without a REF", r,
+                         step_bound));
+        end
+      end
       if (cr[r].debt > int'(cfg.ref_postpone) + 1) begin
         fail($sformatf("rank %0d refresh debt %0d past the limit %0d", r, cr[r].debt,
                        cfg.ref_postpone));
@@ -523,6 +552,14 @@ module tb_sched;
 
   function automatic bit wq_needs_dram(input entry_t e);
     return e.valid && !(e.partial && e.rmw_sent);
+  endfunction
+
+  // Other queued hits on the row of this cycle's column command
+  function automatic bit col_other_hit();
+    int b;
+    b = int'({col_issue.rank, col_issue.bg, col_issue.bank});
+    if (rd_col_take) return rq_hit_multi[b] || wq_hit_any[b];
+    return wq_hit_multi[b] || rq_hit_any[b];
   endfunction
 
   // Check that a take issues exactly its candidate
@@ -832,8 +869,8 @@ module tb_sched;
       end
 
       if (row_issue.cmd != ROW_NOP) check_row(row_issue, cycle);
-      if (col_issue.valid) check_col(col_issue, row_issue, cycle, col_row);
-      check_debt();
+      if (col_issue.valid) check_col(col_issue, row_issue, cycle, col_row, col_other_hit());
+      check_debt(row_issue);
 
       apply_takes();
       insert_requests();
@@ -899,6 +936,9 @@ module tb_sched;
     sb_worst = 4 * (int'(timing.ras) + int'(timing.rtp) + int'(timing.wr) + int'(timing.rp) +
                     int'(timing.rfcsb) + int'(timing.refsbrd) + 8) + int'(timing.rc) +
         int'(timing.rfc);
+    step_bound = NUM_RANKS * (int'(timing.ras) + int'(timing.rtp) + int'(timing.wr) +
+                              int'(timing.rp) + int'(timing.rc) + int'(timing.rfc) +
+                              int'(timing.rfcsb) + int'(timing.refsbrd) + 8) + 16;
     if (sb_worst > worst) worst = sb_worst;
     timing.refi = REFI_W'(2 * NUM_RANKS * worst + rand_range(20, 400));
 
