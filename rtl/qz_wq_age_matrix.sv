@@ -15,46 +15,60 @@ module qz_wq_age_matrix #(
 
   localparam int PAIRS = ENTRIES * (ENTRIES - 1) / 2;
 
-  // Bit of the pair (i, j) with i < j: set when entry i was allocated before entry j
-  function automatic int pair(input int i, input int j);
-    return i * ENTRIES - i * (i + 1) / 2 + j - i - 1;
-  endfunction
-
+  // One bit per pair (i, j) with i < j, in row order: set when entry i was
+  // allocated before entry j
   logic [PAIRS-1:0] older_r;
+  logic [PAIRS-1:0] older_nxt;
+  logic [ENTRIES-1:0] alloc_hot;
   logic [ENTRIES-1:0][ENTRIES-1:0] older_than;
 
+  assign alloc_hot = i_alloc_valid ? ENTRIES'(1) << i_alloc_idx : '0;
+
   // Make a new entry younger than every other
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_row
-    for (genvar j = i + 1; j < ENTRIES; j++) begin : g_col
-      always_ff @(posedge i_clk) begin
-        if (!i_rst_n) begin
-          older_r[pair(i, j)] <= 1'b0;
-        end else if (i_alloc_valid && int'(i_alloc_idx) == i) begin
-          older_r[pair(i, j)] <= 1'b0;
-        end else if (i_alloc_valid && int'(i_alloc_idx) == j) begin
-          older_r[pair(i, j)] <= 1'b1;
+  always_comb begin
+    int p;
+    p = 0;
+    older_nxt = older_r;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = i + 1; j < ENTRIES; j++) begin
+        if (alloc_hot[i]) begin
+          older_nxt[p] = 1'b0;
+        end else if (alloc_hot[j]) begin
+          older_nxt[p] = 1'b1;
         end
+        p++;
       end
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      older_r <= '0;
+    end else begin
+      older_r <= older_nxt;
+    end
+  end
+
   // Expand to the full matrix: older_than[i][j] when j is older than i
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_full_row
-    for (genvar j = 0; j < ENTRIES; j++) begin : g_full_col
-      if (j < i) begin : g_lower
-        assign older_than[i][j] = older_r[pair(j, i)];
-      end else if (j > i) begin : g_upper
-        assign older_than[i][j] = !older_r[pair(i, j)];
-      end else begin : g_diag
-        assign older_than[i][j] = 1'b0;
+  always_comb begin
+    int p;
+    p = 0;
+    older_than = '0;
+    for (int i = 0; i < ENTRIES; i++) begin
+      for (int j = i + 1; j < ENTRIES; j++) begin
+        older_than[j][i] = older_r[p];
+        older_than[i][j] = !older_r[p];
+        p++;
       end
     end
   end
 
   // Grant a requester that no older requester beats
-  for (genvar p = 0; p < PICKS; p++) begin : g_pick
-    for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
-      assign o_grant[p][i] = i_req[p][i] && !(|(i_req[p] & older_than[i]));
+  always_comb begin
+    for (int k = 0; k < PICKS; k++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
+        o_grant[k][i] = i_req[k][i] && !(|(i_req[k] & older_than[i]));
+      end
     end
   end
 
