@@ -1,0 +1,1503 @@
+// Write-queue unit testbench
+
+module tb_qz_wq;
+  import qz_pkg::*;
+
+  localparam int unsigned SEED = 32'h5eed_0a11;
+  localparam int MAX_REPORTS = 30;
+  // Forward data returns one cycle after the request is accepted
+  localparam int FWD_LATENCY = 1;
+  // A BL16 burst holds the data bus for two cycles, so column commands and
+  // returned lines are at least two cycles apart
+  localparam int COL_GAP = 2;
+  localparam int RET_GAP = 2;
+  localparam int AGE_CAP = 400;
+  localparam int NEVER = 32'h7fff_ffff;
+
+  typedef logic [$bits(dram_addr_t)-1:0] line_key_t;
+
+  typedef enum int {
+    LIVE,
+    ZOMBIE,
+    GONE
+  } entry_state_e;
+
+  // Model of one write-queue entry
+  class entry_c;
+    int           id;
+    dram_addr_t   addr;
+    line_strb_t   strb;
+    line_data_t   host;
+    line_data_t   old;
+    bit           filled;
+    bit           rmw_poison;
+    bit           issued;
+    bit           rmw_out;
+    bit           rmw_retry;
+    int           fwd_pending;
+    int           fwd_change;
+    int           slot;
+    int           alloc_cycle;
+    entry_state_e state;
+    line_data_t   ver_data    [$];
+    bit           ver_poison  [$];
+
+    function bit full();
+      return &strb;
+    endfunction
+
+    function bit complete();
+      return full() || filled;
+    endfunction
+
+    function line_data_t content();
+      line_data_t line;
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        line[b*8+:8] = strb[b] ? host[b*8+:8] : old[b*8+:8];
+      end
+      return line;
+    endfunction
+
+    function bit poison();
+      return rmw_poison && !full();
+    endfunction
+
+    // Record the line as a forward may see it
+    function void snapshot();
+      if (complete()) begin
+        ver_data.push_back(content());
+        ver_poison.push_back(poison());
+      end
+    endfunction
+  endclass
+
+  // RMW read on its way back
+  class rmw_ret_c;
+    entry_c     entry;
+    int         slot;
+    int         due;
+    bit         held;
+    verdict_e   verdict;
+    line_data_t data;
+  endclass
+
+  // Read waiting for its forward
+  class fwd_c;
+    entry_c entry;
+    int     tag;
+    int     min_ver;
+    int     max_ver;
+    int     ready_at;
+    int     due;
+  endclass
+
+  // WR data expected from the queue
+  class wr_exp_c;
+    int         due;
+    line_data_t data;
+    bit         poison;
+    dram_addr_t addr;
+  endclass
+
+  // Directed line write
+  class wr_req_c;
+    dram_addr_t addr;
+    line_strb_t strb;
+    line_data_t data;
+    int         earliest;
+  endclass
+
+  // DUT ports
+  logic                           clk;
+  logic                           rst_n;
+  sched_cfg_t                     sched_cfg;
+  logic                           wr_valid;
+  logic                           wr_ready;
+  wr_line_t                       wr_line;
+  logic                           lookup_valid;
+  dram_addr_t                     lookup_addr;
+  logic                           lookup_hit;
+  logic        [    WQ_IDX_W-1:0] lookup_slot;
+  logic        [    WQ_DEPTH-1:0] fwd_ok;
+  logic                           fwd_req_valid;
+  logic                           fwd_req_ready;
+  logic        [    WQ_IDX_W-1:0] fwd_req_slot;
+  logic        [       TAG_W-1:0] fwd_req_tag;
+  logic                           fwd_ret_valid;
+  logic        [       TAG_W-1:0] fwd_ret_tag;
+  logic                           fwd_ret_poison;
+  line_data_t                     fwd_ret_data;
+  bank_state_t [NUM_BANK_IDX-1:0] bank_state;
+  logic        [NUM_BANK_IDX-1:0] can_act;
+  logic        [NUM_BANK_IDX-1:0] can_pre;
+  logic        [NUM_BANK_IDX-1:0] can_rd;
+  logic        [NUM_BANK_IDX-1:0] can_wr;
+  logic        [NUM_BANK_IDX-1:0] bank_has_hit;
+  logic                           row_bcast_valid;
+  row_issue_t                     row_bcast;
+  logic                           write_mode;
+  col_cand_t                      wr_col_cand;
+  logic                           wr_col_take;
+  col_cand_t                      rmw_col_cand;
+  logic                           rmw_col_take;
+  row_cand_t                      wq_row_cand;
+  logic                           wq_row_take;
+  logic                           wr_data_valid;
+  wr_data_t                       wr_data;
+  logic                           dec_valid;
+  dec_line_t                      dec_line;
+  logic        [ QUEUE_CNT_W-1:0] count;
+  logic                           aged;
+  logic        [NUM_BANK_IDX-1:0] hit_any;
+  logic        [NUM_BANK_IDX-1:0] hit_multi;
+  logic                           empty;
+
+  // Results
+  int                             passed;
+  int                             failed;
+  int                             reports;
+  int unsigned                    rng_state;
+  int                             cycle;
+  int                             test_start;
+  int                             test_budget;
+  string                          test_name;
+
+  // Stimulus knobs, in percent
+  int                             p_write;
+  int                             p_full;
+  int                             p_lookup;
+  int                             p_wr_take;
+  int                             p_rmw_take;
+  int                             p_row_take;
+  int                             p_can;
+  int                             p_other_row;
+  int                             p_ap;
+  int                             p_uncorr;
+  int                             p_poison;
+  int                             p_host_ret;
+  int                             rmw_lat_min;
+  int                             rmw_lat_max;
+  int                             fwd_delay_max;
+  bit                             tb_write_mode;
+  bit                             hold_rmw;
+  logic        [NUM_BANK_IDX-1:0] blocked_banks;
+
+  // Model state
+  entry_c                         entries         [           $];
+  entry_c                         open_of         [  line_key_t];
+  entry_c                         newest_of       [  line_key_t];
+  entry_c                         slot_owner      [    WQ_DEPTH];
+  line_data_t                     dram_data       [  line_key_t];
+  bit                             dram_poison     [  line_key_t];
+  dram_addr_t                     pool            [           $];
+  int                             next_id;
+
+  rmw_ret_c                       ret_q           [           $];
+  fwd_c                           fwd_wait_q      [           $];
+  fwd_c                           fwd_exp_q       [           $];
+  fwd_c                           fwd_cur;
+  wr_exp_c                        wr_exp_q        [           $];
+  wr_req_c                        wr_q            [           $];
+  dram_addr_t                     lookup_q        [           $];
+  int                             free_tags       [           $];
+  rmw_ret_c                       ret_cur;
+
+  // Scheduler stand-in state
+  logic        [NUM_BANK_IDX-1:0] tb_open;
+  row_t                           tb_row          [NUM_BANK_IDX];
+  logic        [NUM_BANK_IDX-1:0] hit_any_prev;
+  int                             last_col;
+  int                             last_ret;
+  int                             ap_bank;
+  int                             wr_takes;
+  int                             rmw_takes;
+  int                             fills;
+  int                             forwards;
+  int                             writes;
+  int                             lookup_tag;
+  bit                             old_prev;
+  bit                             wr_pending;
+
+  qz_wq u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_sched_cfg      (sched_cfg),
+      .i_wr_valid       (wr_valid),
+      .o_wr_ready       (wr_ready),
+      .i_wr_line        (wr_line),
+      .i_lookup_valid   (lookup_valid),
+      .i_lookup_addr    (lookup_addr),
+      .o_lookup_hit     (lookup_hit),
+      .o_lookup_slot    (lookup_slot),
+      .o_fwd_ok         (fwd_ok),
+      .i_fwd_req_valid  (fwd_req_valid),
+      .o_fwd_req_ready  (fwd_req_ready),
+      .i_fwd_req_slot   (fwd_req_slot),
+      .i_fwd_req_tag    (fwd_req_tag),
+      .o_fwd_ret_valid  (fwd_ret_valid),
+      .o_fwd_ret_tag    (fwd_ret_tag),
+      .o_fwd_ret_poison (fwd_ret_poison),
+      .o_fwd_ret_data   (fwd_ret_data),
+      .i_bank_state     (bank_state),
+      .i_can_act        (can_act),
+      .i_can_pre        (can_pre),
+      .i_can_rd         (can_rd),
+      .i_can_wr         (can_wr),
+      .i_bank_has_hit   (bank_has_hit),
+      .i_row_bcast_valid(row_bcast_valid),
+      .i_row_bcast      (row_bcast),
+      .i_write_mode     (write_mode),
+      .o_wr_col_cand    (wr_col_cand),
+      .i_wr_col_take    (wr_col_take),
+      .o_rmw_col_cand   (rmw_col_cand),
+      .i_rmw_col_take   (rmw_col_take),
+      .o_wq_row_cand    (wq_row_cand),
+      .i_wq_row_take    (wq_row_take),
+      .o_wr_data_valid  (wr_data_valid),
+      .o_wr_data        (wr_data),
+      .i_dec_valid      (dec_valid),
+      .i_dec_line       (dec_line),
+      .o_count          (count),
+      .o_aged           (aged),
+      .o_hit_any        (hit_any),
+      .o_hit_multi      (hit_multi),
+      .o_empty          (empty)
+  );
+
+  // The clock stops at the end, so the run ends on the summary line
+  bit running = 1'b1;
+
+  initial begin
+    clk = 1'b0;
+    while (running) #5 clk = !clk;
+  end
+
+  // ------------------------------------------------------------------
+  // Helpers
+
+  function automatic int unsigned rnd();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 17;
+    rng_state ^= rng_state << 5;
+    return rng_state;
+  endfunction
+
+  function automatic bit chance(int percent);
+    return (rnd() % 100) < percent;
+  endfunction
+
+  function automatic int pick(int lo, int hi);
+    return lo + int'(rnd() % unsigned'(hi - lo + 1));
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t line;
+    for (int w = 0; w < LINE_BITS / 32; w++) begin
+      line[w*32+:32] = rnd();
+    end
+    return line;
+  endfunction
+
+  function automatic line_strb_t random_strb();
+    line_strb_t strb;
+    int kind;
+    int first;
+    int last;
+    kind = pick(0, 99);
+    if (kind < p_full) begin
+      strb = '1;
+    end else if (kind < p_full + (100 - p_full) / 3) begin
+      strb = '0;
+      strb[pick(0, LINE_BYTES-1)] = 1'b1;
+    end else if (kind < p_full + 2 * (100 - p_full) / 3) begin
+      first = pick(0, LINE_BYTES - 1);
+      last  = pick(first, LINE_BYTES - 1);
+      strb  = '0;
+      for (int b = first; b <= last; b++) strb[b] = 1'b1;
+    end else begin
+      strb = {rnd(), rnd()};
+    end
+    return strb;
+  endfunction
+
+  function automatic bank_idx_t bank_of(dram_addr_t addr);
+    return {addr.rank, addr.bg, addr.bank};
+  endfunction
+
+  function automatic string addr_name(dram_addr_t addr);
+    return $sformatf("r%0d/bg%0d/b%0d/row%0h/col%0h", addr.rank, addr.bg, addr.bank, addr.row,
+                     addr.col);
+  endfunction
+
+  function automatic dram_addr_t make_addr(int rank, int bg, int bank_num, int row, int col);
+    dram_addr_t addr;
+    addr.rank = RANK_W'(rank);
+    addr.bg   = BG_W'(bg);
+    addr.bank = BANK_W'(bank_num);
+    addr.row  = ROW_W'(row);
+    addr.col  = COL_W'(col);
+    return addr;
+  endfunction
+
+  // Contents of a line that was never written
+  function automatic line_data_t initial_line(line_key_t key);
+    line_data_t line;
+    for (int w = 0; w < LINE_BITS / 32; w++) begin
+      line[w*32+:32] = 32'(key) * 32'h9e37_79b9 + 32'(w) * 32'h7f4a_7c15;
+    end
+    return line;
+  endfunction
+
+  function automatic void record(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (reports < MAX_REPORTS) begin
+        $display("MISMATCH cycle %0d [%s] %s", cycle, test_name, what);
+        reports++;
+      end
+    end
+  endfunction
+
+  // Tie a model entry to the slot the design named for it
+  function automatic void bind_slot(entry_c entry, int slot, string where);
+    entry_c owner;
+    if (entry.slot >= 0) begin
+      record(entry.slot == slot, $sformatf(
+             "%s names slot %0d for entry %0d of %s, held in slot %0d",
+             where,
+             slot,
+             entry.id,
+             addr_name(
+                 entry.addr
+             ),
+             entry.slot
+             ));
+      return;
+    end
+    owner = slot_owner[slot];
+    if (owner != null) begin
+      record(owner.state != LIVE, $sformatf(
+             "%s puts entry %0d of %s into slot %0d, still used by entry %0d of %s",
+             where,
+             entry.id,
+             addr_name(
+                 entry.addr
+             ),
+             slot,
+             owner.id,
+             addr_name(
+                 owner.addr
+             )
+             ));
+      owner.state = GONE;
+    end
+    slot_owner[slot] = entry;
+    entry.slot = slot;
+  endfunction
+
+  function automatic void retire_check(entry_c entry);
+    if (entry.state == LIVE && entry.issued && entry.fwd_pending == 0 && !entry.rmw_out) begin
+      entry.state = ZOMBIE;
+    end
+  endfunction
+
+  function automatic int live_count();
+    int n;
+    n = 0;
+    foreach (entries[i]) if (entries[i].state == LIVE) n++;
+    return n;
+  endfunction
+
+  function automatic int held_count();
+    int n;
+    n = 0;
+    foreach (entries[i]) if (entries[i].state != GONE) n++;
+    return n;
+  endfunction
+
+  function automatic void prune_entries();
+    entry_c keep[$];
+    foreach (entries[i]) if (entries[i].state != GONE) keep.push_back(entries[i]);
+    entries = keep;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Model updates for the events of one cycle
+
+  function automatic void model_write(wr_line_t line);
+    line_key_t key;
+    entry_c entry;
+    key = line.addr;
+    writes++;
+    if (open_of.exists(key)) begin
+      entry = open_of[key];
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (line.strb[b]) entry.host[b*8+:8] = line.data[b*8+:8];
+      end
+      entry.strb |= line.strb;
+    end else begin
+      entry             = new();
+      entry.id          = next_id++;
+      entry.addr        = line.addr;
+      entry.strb        = line.strb;
+      entry.host        = line.data;
+      entry.old         = '0;
+      entry.slot        = -1;
+      entry.state       = LIVE;
+      entry.alloc_cycle = cycle;
+      entry.fwd_change  = cycle;
+      entries.push_back(entry);
+      open_of[key]   = entry;
+      newest_of[key] = entry;
+    end
+    entry.snapshot();
+  endfunction
+
+  function automatic void model_wr_take(col_cand_t cand);
+    line_key_t key;
+    entry_c entry;
+    wr_exp_c wexp;
+    key   = cand.addr;
+    entry = open_of.exists(key) ? open_of[key] : null;
+    if (entry == null) begin
+      record(0, $sformatf("WR take of %s with no open entry", addr_name(cand.addr)));
+      return;
+    end
+    wr_takes++;
+    record(entry.complete(), $sformatf("WR of incomplete entry %0d", entry.id));
+    entry.issued = 1'b1;
+    open_of.delete(key);
+    wexp        = new();
+    wexp.due    = cycle + 2;
+    wexp.data   = entry.content();
+    wexp.poison = entry.poison();
+    wexp.addr   = entry.addr;
+    wr_exp_q.push_back(wexp);
+    dram_data[key]   = wexp.data;
+    dram_poison[key] = wexp.poison;
+    retire_check(entry);
+  endfunction
+
+  function automatic void model_rmw_take(col_cand_t cand);
+    line_key_t key;
+    entry_c entry;
+    rmw_ret_c ret;
+    int due;
+    key   = cand.addr;
+    entry = open_of.exists(key) ? open_of[key] : null;
+    if (entry == null) begin
+      record(0, $sformatf("RMW take of %s with no open entry", addr_name(cand.addr)));
+      return;
+    end
+    rmw_takes++;
+    entry.rmw_out = 1'b1;
+    ret           = new();
+    ret.entry     = entry;
+    ret.slot      = int'(cand.idx);
+    ret.held      = hold_rmw;
+    if (dram_poison.exists(key) && dram_poison[key]) begin
+      ret.verdict = VERDICT_POISON;
+    end else if (chance(p_uncorr)) begin
+      ret.verdict = VERDICT_UNCORR;
+    end else if (chance(p_poison)) begin
+      ret.verdict = VERDICT_POISON;
+    end else begin
+      ret.verdict = chance(20) ? VERDICT_CORRECTED : VERDICT_CLEAN;
+    end
+    if (ret.verdict == VERDICT_UNCORR) begin
+      ret.data = random_line();
+    end else begin
+      ret.data = dram_data.exists(key) ? dram_data[key] : initial_line(key);
+    end
+    due = cycle + pick(rmw_lat_min, rmw_lat_max);
+    if (ret_q.size() > 0 && ret_q[$].due != NEVER && due < ret_q[$].due + RET_GAP) begin
+      due = ret_q[$].due + RET_GAP;
+    end
+    ret.due = ret.held ? NEVER : due;
+    ret_q.push_back(ret);
+  endfunction
+
+  function automatic void model_fill(rmw_ret_c ret);
+    entry_c entry;
+    entry = ret.entry;
+    fills++;
+    record(entry.rmw_out, $sformatf("RMW return for entry %0d with no read out", entry.id));
+    entry.rmw_out = 1'b0;
+    if (entry.full()) begin
+      // A full entry no longer needs its old line
+    end else if (ret.verdict == VERDICT_UNCORR && !entry.rmw_retry) begin
+      entry.rmw_retry = 1'b1;
+    end else begin
+      entry.old        = ret.data;
+      entry.filled     = 1'b1;
+      entry.rmw_poison = ret.verdict == VERDICT_UNCORR || ret.verdict == VERDICT_POISON;
+      entry.snapshot();
+    end
+    retire_check(entry);
+  endfunction
+
+  function automatic void model_lookup(dram_addr_t addr, bit hit, int slot, int tag);
+    line_key_t key;
+    entry_c newest;
+    fwd_c fwd;
+    key = addr;
+    newest = newest_of.exists(key) ? newest_of[key] : null;
+    if (newest != null && newest.state == GONE) newest = null;
+    if (newest != null && newest.state == LIVE) begin
+      record(hit, $sformatf("lookup of %s missed entry %0d", addr_name(addr), newest.id));
+    end else if (newest == null) begin
+      record(!hit, $sformatf("lookup of %s hit slot %0d with no entry", addr_name(addr), slot));
+    end
+    if (!hit) begin
+      // The design has let a drained entry go
+      if (newest != null && newest.state == ZOMBIE) newest.state = GONE;
+      free_tags.push_back(tag);
+      return;
+    end
+    if (newest == null) begin
+      free_tags.push_back(tag);
+      return;
+    end
+    if (newest.state == ZOMBIE) begin
+      record(
+          newest.slot == slot, $sformatf(
+          "lookup of %s hit slot %0d, drained entry is in %0d", addr_name(addr), slot, newest.slot
+          ));
+      newest.state = LIVE;
+    end else begin
+      bind_slot(newest, slot, "lookup");
+    end
+    newest.fwd_pending++;
+    newest.fwd_change = cycle;
+    fwd               = new();
+    fwd.entry         = newest;
+    fwd.tag           = tag;
+    fwd.min_ver       = newest.complete() ? newest.ver_data.size() - 1 : newest.ver_data.size();
+    fwd.ready_at      = cycle + pick(1, fwd_delay_max);
+    fwd_wait_q.push_back(fwd);
+  endfunction
+
+  function automatic void model_fwd_accept(fwd_c fwd);
+    forwards++;
+    fwd.entry.fwd_pending--;
+    fwd.entry.fwd_change = cycle;
+    fwd.max_ver          = fwd.entry.ver_data.size() - 1;
+    fwd.due              = cycle + FWD_LATENCY;
+    record(fwd.max_ver >= fwd.min_ver, $sformatf(
+           "forward of entry %0d before it was complete", fwd.entry.id));
+    fwd_exp_q.push_back(fwd);
+    retire_check(fwd.entry);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Checks of the design's outputs in the current cycle
+
+  function automatic void check_outputs();
+    entry_c entry;
+    int lo;
+    int hi;
+    bank_idx_t b;
+    int bank_hits[NUM_BANK_IDX];
+    bit old_any;
+    bit old_late;
+
+    // Occupancy lies between the live entries and those not yet let go
+    lo = live_count();
+    hi = held_count();
+    record(int'(count) >= lo && int'(count) <= hi, $sformatf(
+           "occupancy %0d outside %0d..%0d", count, lo, hi));
+    record(empty == (count == 0), "empty flag differs from the occupancy");
+
+    // Per-bank hits: unissued entries whose row is open
+    old_any  = 1'b0;
+    old_late = 1'b0;
+    for (int i = 0; i < NUM_BANK_IDX; i++) bank_hits[i] = 0;
+    foreach (entries[i]) begin
+      entry = entries[i];
+      if (entry.state == GONE || entry.issued) continue;
+      b = bank_of(entry.addr);
+      if (tb_open[b] && tb_row[b] == entry.addr.row) bank_hits[b]++;
+      if (cycle - entry.alloc_cycle > AGE_CAP + 3) old_late = 1'b1;
+      if (cycle - entry.alloc_cycle > AGE_CAP) old_any = 1'b1;
+    end
+    for (int i = 0; i < NUM_BANK_IDX; i++) begin
+      record(
+          hit_any[i] == (bank_hits[i] > 0) && hit_multi[i] == (bank_hits[i] > 1), $sformatf(
+          "bank %0d hit flags %0d%0d with %0d row hits", i, hit_any[i], hit_multi[i], bank_hits[i]
+          ));
+    end
+    // The flag is registered, so it follows the entries a cycle late
+    record(!aged || old_prev, "aged with no entry past the write-age cap");
+    old_prev = old_any;
+    record(aged || !old_late, "not aged with an entry past the write-age cap");
+
+    // A forwardable slot belongs to a complete entry
+    for (int s = 0; s < WQ_DEPTH; s++) begin
+      if (fwd_ok[s] && slot_owner[s] != null && slot_owner[s].state != GONE) begin
+        record(slot_owner[s].complete(), $sformatf(
+               "slot %0d forwardable, entry %0d incomplete", s, slot_owner[s].id));
+      end
+    end
+
+    if (wr_col_cand.valid) begin
+      entry = open_of.exists(wr_col_cand.addr) ? open_of[wr_col_cand.addr] : null;
+      if (entry == null) begin
+        record(0, $sformatf("WR candidate %s has no open entry", addr_name(wr_col_cand.addr)));
+      end else begin
+        bind_slot(entry, int'(wr_col_cand.idx), "WR candidate");
+        record(entry.complete(), $sformatf("WR candidate for incomplete entry %0d", entry.id));
+        if (wr_col_cand.urgent) begin
+          record(cycle - entry.alloc_cycle > AGE_CAP, "urgent WR candidate below the age cap");
+        end else begin
+          record(cycle - entry.alloc_cycle <= AGE_CAP + 3, "old WR candidate not urgent");
+        end
+      end
+      b = bank_of(wr_col_cand.addr);
+      if (tb_open[b]) begin
+        record(tb_row[b] == wr_col_cand.addr.row, "WR candidate to a bank open on another row");
+      end
+    end
+
+    if (rmw_col_cand.valid) begin
+      entry = open_of.exists(rmw_col_cand.addr) ? open_of[rmw_col_cand.addr] : null;
+      if (entry == null) begin
+        record(0, $sformatf("RMW candidate %s has no open entry", addr_name(rmw_col_cand.addr)));
+      end else begin
+        bind_slot(entry, int'(rmw_col_cand.idx), "RMW candidate");
+        record(!entry.complete() && !entry.rmw_out, $sformatf(
+               "RMW candidate for entry %0d that needs no read", entry.id));
+        // The urgency was registered with the pick, a cycle ago
+        if (entry.fwd_change < cycle - 1) begin
+          record(rmw_col_cand.urgent == (entry.fwd_pending != 0), $sformatf(
+                 "RMW candidate urgency %0d with %0d reads waiting",
+                 rmw_col_cand.urgent,
+                 entry.fwd_pending
+                 ));
+        end
+      end
+      b = bank_of(rmw_col_cand.addr);
+      if (tb_open[b]) begin
+        record(tb_row[b] == rmw_col_cand.addr.row, "RMW candidate to a bank open on another row");
+      end
+    end
+
+    if (wq_row_cand.valid) begin
+      entry = open_of.exists(wq_row_cand.addr) ? open_of[wq_row_cand.addr] : null;
+      if (entry == null) begin
+        record(0, $sformatf("row candidate %s has no open entry", addr_name(wq_row_cand.addr)));
+      end else begin
+        bind_slot(entry, int'(wq_row_cand.idx), "row candidate");
+        if (!write_mode) begin
+          record(!entry.complete() && !entry.rmw_out, $sformatf(
+                 "read-mode row candidate for entry %0d that needs no read", entry.id));
+        end else begin
+          record(entry.complete() || !entry.rmw_out, $sformatf(
+                 "row candidate for entry %0d waiting on its read", entry.id));
+        end
+      end
+      record(wq_row_cand.cmd == ROW_ACT || wq_row_cand.cmd == ROW_PRE, "row candidate command");
+    end
+  endfunction
+
+  function automatic void check_returns();
+    fwd_c fwd;
+    wr_exp_c wexp;
+    bit match;
+    bit poison;
+
+    // Forward data: one of the line's versions since the lookup
+    if (fwd_exp_q.size() > 0 && fwd_exp_q[0].due < cycle) begin
+      record(0, $sformatf("forward for tag %0d never returned", fwd_exp_q[0].tag));
+      void'(fwd_exp_q.pop_front());
+    end
+    if (fwd_ret_valid) begin
+      if (fwd_exp_q.size() == 0 || fwd_exp_q[0].due != cycle) begin
+        record(0, $sformatf("unexpected forward return for tag %0d", fwd_ret_tag));
+      end else begin
+        fwd = fwd_exp_q.pop_front();
+        record(int'(fwd_ret_tag) == fwd.tag, $sformatf(
+               "forward tag %0d, expected %0d", fwd_ret_tag, fwd.tag));
+        match  = 1'b0;
+        poison = 1'b0;
+        for (int v = fwd.min_ver; v <= fwd.max_ver && v < fwd.entry.ver_data.size(); v++) begin
+          if (v >= 0 && fwd.entry.ver_data[v] == fwd_ret_data) begin
+            match  = 1'b1;
+            poison = fwd.entry.ver_poison[v];
+          end
+        end
+        record(match, $sformatf(
+               "forward of entry %0d (%s) returned a line it never held",
+               fwd.entry.id,
+               addr_name(
+                   fwd.entry.addr
+               )
+               ));
+        record(!match || poison == fwd_ret_poison, $sformatf(
+               "forward of entry %0d poison %0d, expected %0d", fwd.entry.id, fwd_ret_poison, poison
+               ));
+        free_tags.push_back(fwd.tag);
+      end
+    end
+
+    // WR data exactly two cycles after the take
+    if (wr_exp_q.size() > 0 && wr_exp_q[0].due < cycle) begin
+      record(0, "WR data never appeared");
+      void'(wr_exp_q.pop_front());
+    end
+    if (wr_data_valid) begin
+      if (wr_exp_q.size() == 0 || wr_exp_q[0].due != cycle) begin
+        record(0, "WR data without a take two cycles earlier");
+      end else begin
+        wexp = wr_exp_q.pop_front();
+        record(wr_data.data == wexp.data, $sformatf("WR data of %s differs", addr_name(wexp.addr)));
+        record(wr_data.poison == wexp.poison, $sformatf(
+               "WR poison of %s is %0d, expected %0d",
+               addr_name(
+                   wexp.addr
+               ),
+               wr_data.poison,
+               wexp.poison
+               ));
+      end
+    end
+  endfunction
+
+  // Close the banks that a row command reaches
+  function automatic void apply_row_cmd(row_issue_t cmd);
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      dram_addr_t addr;
+      addr = {RANK_W'(b >> (BG_W + BANK_W)), ROW_W'(0), BG_W'(b >> BANK_W), BANK_W'(b), COL_W'(0)};
+      if (cmd.rank != addr.rank) continue;
+      case (cmd.cmd)
+        ROW_ACT:
+        if (cmd.bg == addr.bg && cmd.bank == addr.bank) begin
+          tb_open[b] = 1'b1;
+          tb_row[b]  = cmd.row;
+        end
+        ROW_PRE: if (cmd.bg == addr.bg && cmd.bank == addr.bank) tb_open[b] = 1'b0;
+        ROW_PRESB, ROW_REFSB: if (cmd.bank == addr.bank) tb_open[b] = 1'b0;
+        ROW_PREAB, ROW_REFAB: tb_open[b] = 1'b0;
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Sample the cycle that ends at this edge
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n) begin
+      check_outputs();
+
+      if (wq_row_take) begin
+        if (wq_row_cand.cmd == ROW_PRE) begin
+          record(!(tb_open[bank_of(wq_row_cand.addr)] && tb_row[bank_of(wq_row_cand.addr
+                 )] == wq_row_cand.addr.row), "PRE candidate closes the row its entry needs");
+        end
+      end
+      if (row_bcast_valid) apply_row_cmd(row_bcast);
+      if (wr_col_take) model_wr_take(wr_col_cand);
+      if (rmw_col_take) model_rmw_take(rmw_col_cand);
+      if (ap_bank >= 0) tb_open[ap_bank] = 1'b0;
+
+      if (lookup_valid) model_lookup(lookup_addr, lookup_hit, int'(lookup_slot), lookup_tag);
+      if (wr_valid && wr_ready) model_write(wr_line);
+      if (dec_valid && dec_line.src == SRC_RMW) model_fill(ret_cur);
+      if (fwd_req_valid && fwd_req_ready) model_fwd_accept(fwd_cur);
+
+      check_returns();
+      if (wr_valid && wr_ready) wr_pending = 1'b0;
+      if (fwd_req_valid && fwd_req_ready) fwd_cur = null;
+      hit_any_prev = hit_any;
+      if (cycle % 64 == 0) prune_entries();
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Drive the next cycle
+
+  function automatic bit col_conflict(dram_addr_t addr);
+    if (!row_bcast_valid || row_bcast.rank != addr.rank) return 1'b0;
+    case (row_bcast.cmd)
+      ROW_PREAB, ROW_REFAB: return 1'b1;
+      ROW_PRESB, ROW_REFSB: return row_bcast.bank == addr.bank;
+      default: return row_bcast.bg == addr.bg && row_bcast.bank == addr.bank;
+    endcase
+  endfunction
+
+  function automatic bit col_ok(col_cand_t cand, logic [NUM_BANK_IDX-1:0] can);
+    bank_idx_t b;
+    b = bank_of(cand.addr);
+    return can[b] && tb_open[b] && tb_row[b] == cand.addr.row && !col_conflict(cand.addr);
+  endfunction
+
+  // A row command of another requester: read-queue ACT or PRE, or refresh
+  function automatic void other_row_cmd();
+    dram_addr_t addr;
+    bank_idx_t b;
+    int kind;
+    bit closed;
+    addr = pool[pick(0, pool.size() - 1)];
+    b    = bank_of(addr);
+    kind = pick(0, 9);
+    row_bcast.rank = addr.rank;
+    row_bcast.bg   = addr.bg;
+    row_bcast.bank = addr.bank;
+    row_bcast.row  = chance(50) ? addr.row : ROW_W'(rnd());
+    if (kind < 4) begin
+      if (!can_act[b]) return;
+      row_bcast.cmd = ROW_ACT;
+    end else if (kind < 7) begin
+      if (!can_pre[b]) return;
+      row_bcast.cmd = ROW_PRE;
+    end else if (kind == 7) begin
+      row_bcast.cmd = ROW_PREAB;
+    end else if (kind == 8) begin
+      row_bcast.cmd = ROW_PRESB;
+    end else begin
+      closed = 1'b1;
+      for (int i = 0; i < NUM_BANK_IDX; i++) begin
+        if ((i >> (BG_W + BANK_W)) == int'(addr.rank) && tb_open[i]) closed = 1'b0;
+      end
+      if (!closed) return;
+      row_bcast.cmd = ROW_REFAB;
+    end
+    row_bcast_valid = 1'b1;
+  endfunction
+
+  always @(negedge clk) begin
+    wr_col_take     = 1'b0;
+    rmw_col_take    = 1'b0;
+    wq_row_take     = 1'b0;
+    row_bcast_valid = 1'b0;
+    row_bcast       = '0;
+    lookup_valid    = 1'b0;
+    dec_valid       = 1'b0;
+    ap_bank         = -1;
+    if (!rst_n) begin
+      wr_valid      = 1'b0;
+      fwd_req_valid = 1'b0;
+      wr_pending    = 1'b0;
+    end else begin
+      // Let the candidates settle on this cycle's bank table and direction
+      drive_banks();
+      #1;
+      drive_cycle();
+    end
+  end
+
+  function automatic void drive_banks();
+    for (int i = 0; i < NUM_BANK_IDX; i++) begin
+      bank_state[i].open = tb_open[i];
+      bank_state[i].row  = tb_row[i];
+      can_act[i]         = !tb_open[i] && !blocked_banks[i] && chance(p_can);
+      can_pre[i]         = tb_open[i] && !blocked_banks[i] && chance(p_can);
+      can_rd[i]          = tb_open[i] && !blocked_banks[i] && chance(p_can);
+      can_wr[i]          = tb_open[i] && !blocked_banks[i] && chance(p_can);
+      bank_has_hit[i]    = hit_any_prev[i] || chance(2);
+    end
+    write_mode = tb_write_mode;
+  endfunction
+
+  function automatic void drive_cycle();
+    bank_idx_t b;
+    wr_req_c req;
+    fwd_c fwd;
+
+    // Row command: the queue's candidate, or another requester's
+    if (wq_row_cand.valid && chance(p_row_take)) begin
+      b = bank_of(wq_row_cand.addr);
+      if ((wq_row_cand.cmd == ROW_ACT && can_act[b]) || (wq_row_cand.cmd == ROW_PRE && can_pre[b]))
+      begin
+        wq_row_take     = 1'b1;
+        row_bcast_valid = 1'b1;
+        row_bcast.cmd   = wq_row_cand.cmd;
+        row_bcast.rank  = wq_row_cand.addr.rank;
+        row_bcast.bg    = wq_row_cand.addr.bg;
+        row_bcast.bank  = wq_row_cand.addr.bank;
+        row_bcast.row   = wq_row_cand.addr.row;
+      end
+    end
+    if (!row_bcast_valid && chance(p_other_row)) other_row_cmd();
+
+    // Column command
+    if (cycle - last_col >= COL_GAP) begin
+      if (write_mode && wr_col_cand.valid && chance(p_wr_take) && col_ok(wr_col_cand, can_wr)) begin
+        wr_col_take = 1'b1;
+        last_col    = cycle;
+        if (chance(p_ap)) ap_bank = int'(bank_of(wr_col_cand.addr));
+      end else if (rmw_col_cand.valid && chance(p_rmw_take) && col_ok(rmw_col_cand, can_rd)) begin
+        rmw_col_take = 1'b1;
+        last_col     = cycle;
+        if (chance(p_ap)) ap_bank = int'(bank_of(rmw_col_cand.addr));
+      end
+    end
+
+    // Returned lines: RMW data in order, and host lines the queue must ignore
+    ret_cur = null;
+    if (cycle - last_ret >= RET_GAP) begin
+      if (ret_q.size() > 0 && !ret_q[0].held && ret_q[0].due <= cycle) begin
+        ret_cur           = ret_q.pop_front();
+        dec_valid         = 1'b1;
+        dec_line          = '0;
+        dec_line.src      = SRC_RMW;
+        dec_line.idx      = WQ_IDX_W'(ret_cur.slot);
+        dec_line.verdict  = ret_cur.verdict;
+        dec_line.err_beat = BEAT_IDX_W'(rnd());
+        dec_line.data     = ret_cur.data;
+        last_ret          = cycle;
+      end else if (chance(p_host_ret)) begin
+        dec_valid        = 1'b1;
+        dec_line         = '0;
+        dec_line.src     = chance(50) ? SRC_HOST : SRC_SCRUB;
+        dec_line.idx     = WQ_IDX_W'(rnd());
+        dec_line.verdict = verdict_e'(rnd());
+        dec_line.data    = random_line();
+        last_ret         = cycle;
+      end
+    end
+
+    // Line writes, held until accepted
+    if (!wr_pending) begin
+      wr_valid = 1'b0;
+      if (wr_q.size() > 0) begin
+        if (wr_q[0].earliest <= cycle) begin
+          req                = wr_q.pop_front();
+          wr_valid           = 1'b1;
+          wr_line.addr       = req.addr;
+          wr_line.persistent = 1'b0;
+          wr_line.strb       = req.strb;
+          wr_line.data       = req.data;
+        end
+      end else if (pool.size() > 0 && chance(p_write)) begin
+        wr_valid           = 1'b1;
+        wr_line.addr       = pool[pick(0, pool.size()-1)];
+        wr_line.persistent = chance(50);
+        wr_line.strb       = random_strb();
+        wr_line.data       = random_line();
+      end
+      wr_pending = wr_valid;
+    end
+
+    // Read-queue insertions look the line up
+    if (free_tags.size() > 0) begin
+      if (lookup_q.size() > 0) begin
+        lookup_valid = 1'b1;
+        lookup_addr  = lookup_q.pop_front();
+      end else if (pool.size() > 0 && chance(p_lookup)) begin
+        lookup_valid = 1'b1;
+        lookup_addr  = pool[pick(0, pool.size()-1)];
+      end
+      if (lookup_valid) lookup_tag = free_tags.pop_front();
+    end
+
+    // Forward requests, held until accepted
+    if (fwd_cur == null) begin
+      fwd_req_valid = 1'b0;
+      for (int i = 0; i < fwd_wait_q.size(); i++) begin
+        fwd = fwd_wait_q[i];
+        if (fwd.entry.slot >= 0 && fwd_ok[fwd.entry.slot] && fwd.ready_at <= cycle) begin
+          fwd_cur = fwd;
+          fwd_wait_q.delete(i);
+          fwd_req_valid = 1'b1;
+          fwd_req_slot  = WQ_IDX_W'(fwd.entry.slot);
+          fwd_req_tag   = TAG_W'(fwd.tag);
+          break;
+        end
+      end
+    end
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Test control
+
+  task automatic set_defaults();
+    p_write       = 60;
+    p_full        = 40;
+    p_lookup      = 25;
+    p_wr_take     = 70;
+    p_rmw_take    = 80;
+    p_row_take    = 80;
+    p_can         = 80;
+    p_other_row   = 3;
+    p_ap          = 10;
+    p_uncorr      = 12;
+    p_poison      = 4;
+    p_host_ret    = 5;
+    rmw_lat_min   = 4;
+    rmw_lat_max   = 30;
+    fwd_delay_max = 12;
+    tb_write_mode = 1'b0;
+    hold_rmw      = 1'b0;
+    blocked_banks = '0;
+  endtask
+
+  task automatic quiet();
+    p_write     = 0;
+    p_lookup    = 0;
+    p_other_row = 0;
+    p_host_ret  = 0;
+    p_ap        = 0;
+  endtask
+
+  // Reset the design and the model together
+  task automatic reset_all(int cycles);
+    @(posedge clk);
+    #2;
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    #2;
+    entries.delete();
+    open_of.delete();
+    newest_of.delete();
+    for (int s = 0; s < WQ_DEPTH; s++) slot_owner[s] = null;
+    ret_q.delete();
+    fwd_wait_q.delete();
+    fwd_exp_q.delete();
+    wr_exp_q.delete();
+    wr_q.delete();
+    lookup_q.delete();
+    fwd_cur = null;
+    ret_cur = null;
+    free_tags.delete();
+    for (int t = 0; t < 2 ** TAG_W; t++) free_tags.push_back(t);
+    tb_open      = '0;
+    hit_any_prev = '0;
+    for (int b = 0; b < NUM_BANK_IDX; b++) tb_row[b] = '0;
+    last_col = cycle;
+    last_ret = cycle;
+    rst_n    = 1'b1;
+  endtask
+
+  task automatic begin_test(string name, int budget);
+    test_name   = name;
+    test_start  = cycle;
+    test_budget = budget;
+    $display("[%0d] %s", cycle, name);
+    set_defaults();
+  endtask
+
+  function automatic void watchdog();
+    if (cycle - test_start > test_budget) begin
+      record(0, $sformatf("watchdog: %s ran past %0d cycles", test_name, test_budget));
+      $display("%0d passed, %0d failed", passed, failed);
+      $fatal(1, "write-queue unit test hung");
+    end
+  endfunction
+
+  // Tests act just after the model has taken in the cycle's events
+  task automatic wait_cycles(int n);
+    repeat (n) begin
+      @(posedge clk);
+      #2;
+      watchdog();
+    end
+  endtask
+
+  function automatic bit work_left();
+    return live_count() != 0 || ret_q.size() != 0 || fwd_wait_q.size() != 0 || fwd_cur != null
+        || fwd_exp_q.size() != 0 || wr_exp_q.size() != 0 || wr_q.size() != 0 || wr_pending;
+  endfunction
+
+  // Stop new work and drain every entry to DRAM
+  task automatic drain();
+    quiet();
+    tb_write_mode = 1'b1;
+    p_wr_take     = 100;
+    p_rmw_take    = 100;
+    p_row_take    = 100;
+    p_can         = 90;
+    hold_rmw      = 1'b0;
+    blocked_banks = '0;
+    foreach (ret_q[i]) begin
+      if (ret_q[i].held) begin
+        ret_q[i].held = 1'b0;
+        ret_q[i].due  = cycle;
+      end
+    end
+    while (work_left() || !empty) wait_cycles(1);
+    wait_cycles(4);
+    record(empty && count == 0, $sformatf("%s: queue not empty after the drain", test_name));
+  endtask
+
+  function automatic wr_req_c make_req(dram_addr_t addr, line_strb_t strb, int earliest);
+    wr_req_c req;
+    req          = new();
+    req.addr     = addr;
+    req.strb     = strb;
+    req.data     = random_line();
+    req.earliest = earliest;
+    return req;
+  endfunction
+
+  function automatic line_strb_t byte_strb(int b);
+    line_strb_t strb;
+    strb    = '0;
+    strb[b] = 1'b1;
+    return strb;
+  endfunction
+
+  task automatic wait_written();
+    while (wr_q.size() != 0 || wr_pending) wait_cycles(1);
+  endtask
+
+  function automatic entry_c open_entry(dram_addr_t addr);
+    return open_of.exists(addr) ? open_of[addr] : null;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Tests
+
+  // Random merges, fills, forwards and takes on a few lines
+  task automatic run_random(string name, int cycles, int lines, int write_pct);
+    begin_test(name, cycles + 20000);
+    pool.delete();
+    for (int i = 0; i < lines; i++) begin
+      pool.push_back(make_addr(i % 2, (i / 2) % 2, (i / 4) % 2, 'h100 + (i / 8) % 2, i / 16));
+    end
+    p_write = write_pct;
+    for (int c = 0; c < cycles; c += 500) begin
+      // Alternate the direction in phases
+      tb_write_mode = chance(50);
+      p_wr_take     = pick(20, 100);
+      p_rmw_take    = pick(20, 100);
+      p_can         = pick(40, 100);
+      hold_rmw      = chance(10);
+      if (!hold_rmw) begin
+        foreach (ret_q[i]) begin
+          if (ret_q[i].held) begin
+            ret_q[i].held = 1'b0;
+            ret_q[i].due  = cycle + pick(0, 20);
+          end
+        end
+      end
+      wait_cycles(500);
+      if ((c / 500) % 4 == 3) begin
+        $display("[%0d]   %0d writes, %0d WRs, %0d RMW reads, %0d forwards", cycle, writes,
+                 wr_takes, rmw_takes, forwards);
+      end
+    end
+    drain();
+  endtask
+
+  // Back-to-back byte writes to one line with the RMW fill landing between them
+  task automatic run_r1_spacing();
+    dram_addr_t addr;
+    entry_c entry;
+    int start;
+    int line_num;
+    begin_test("R1: byte writes at spacings 0..4 around an RMW fill", 60000);
+    quiet();
+    pool.delete();
+    line_num = 0;
+    for (int spacing = 0; spacing <= 4; spacing++) begin
+      for (int fill_at = -2; fill_at <= 4 * (spacing + 1) + 2; fill_at++) begin
+        addr = make_addr(line_num % 2, (line_num / 2) % 8, (line_num / 16) % 4, 'h300 + line_num,
+                         line_num % 64);
+        line_num++;
+        tb_write_mode = 1'b0;
+        hold_rmw      = 1'b1;
+        p_rmw_take    = 100;
+        p_row_take    = 100;
+        p_can         = 100;
+
+        // Open the entry with byte 0 and let its RMW read go out
+        wr_q.push_back(make_req(addr, byte_strb(0), cycle));
+        wait_written();
+        entry = open_entry(addr);
+        while (entry != null && !entry.rmw_out) begin
+          wait_cycles(1);
+        end
+
+        // Four more byte writes at the spacing, the third over the first's byte,
+        // with the fill released among them
+        start = cycle + 2;
+        for (int k = 1; k <= 4; k++) begin
+          wr_q.push_back(make_req(
+                         addr, byte_strb(k == 3 ? 3 : k * 3), start + (k - 1) * (spacing + 1)));
+        end
+        while (cycle < start + fill_at) wait_cycles(1);
+        foreach (ret_q[i]) begin
+          if (ret_q[i].held) begin
+            ret_q[i].held = 1'b0;
+            ret_q[i].due  = cycle;
+          end
+        end
+        hold_rmw = 1'b0;
+        wait_written();
+
+        // Read the line back by a forward, then write it
+        lookup_q.push_back(addr);
+        wait_cycles(2);
+        while (fwd_wait_q.size() != 0 || fwd_cur != null || fwd_exp_q.size() != 0
+               || ret_q.size() != 0) begin
+          wait_cycles(1);
+        end
+        tb_write_mode = 1'b1;
+        p_wr_take     = 100;
+        while (live_count() != 0) wait_cycles(1);
+        wait_cycles(3);
+      end
+    end
+    drain();
+  endtask
+
+  // Drain with read-backs of just-written lines while the read port is busy
+  task automatic run_r5_drain();
+    dram_addr_t lines[$];
+    begin_test("R5: drain with read-backs while the RAM read port is busy", 40000);
+    quiet();
+    pool.delete();
+    for (int i = 0; i < 48; i++) begin
+      lines.push_back(make_addr(i % 2, (i / 2) % 8, (i / 16) % 4, 'h500, i % 8));
+    end
+
+    // Fill the queue with complete lines in read mode
+    p_rmw_take = 30;
+    foreach (lines[i]) wr_q.push_back(make_req(lines[i], '1, cycle));
+    wait_written();
+
+    // Drain at the full WR rate while partial merges keep the port busy and
+    // reads of the same lines wait for their forwards
+    tb_write_mode = 1'b1;
+    p_wr_take     = 100;
+    p_row_take    = 100;
+    p_can         = 100;
+    fwd_delay_max = 3;
+    for (int round = 0; round < 3; round++) begin
+      foreach (lines[i]) begin
+        wr_q.push_back(make_req(lines[i], random_strb(), cycle));
+        if (i % 2 == 0) lookup_q.push_back(lines[i]);
+      end
+      wait_written();
+    end
+    p_rmw_take = 100;
+    drain();
+  endtask
+
+  // A late RMW return of a drained slot must not reach the slot's next line
+  task automatic run_slot_reuse_rmw(bit drain_others);
+    dram_addr_t line_a;
+    dram_addr_t line_b;
+    entry_c entry_a;
+    entry_c entry_b;
+    int slot_a;
+    string variant;
+    variant = drain_others ? ", other slots draining" : "";
+    begin_test({"slot 5: full queue, late RMW return of a written entry", variant}, 20000);
+    quiet();
+    pool.delete();
+    line_a = make_addr(0, 1, 1, 'h0a0a, 5);
+    line_b = make_addr(0, 1, 1, 'h0a0a, 6);
+
+    // Slots 0..4 complete, slot 5 a partial write to A, the rest complete
+    p_rmw_take = 0;
+    for (int i = 0; i < 5; i++) begin
+      wr_q.push_back(make_req(make_addr(1, i % 8, 0, 'h700, i), '1, cycle));
+    end
+    wr_q.push_back(make_req(line_a, 64'h0000_0000_00ff_00f0, cycle));
+    for (int i = 5; i < WQ_DEPTH - 1; i++) begin
+      wr_q.push_back(make_req(make_addr(1, i % 8, 1 + (i / 8) % 3, 'h700, i), '1, cycle));
+    end
+    wait_written();
+    wait_cycles(2);
+    record(int'(count) == WQ_DEPTH, $sformatf(
+           "queue holds %0d entries, expected a full queue", count));
+    entry_a    = open_entry(line_a);
+
+    // A's RMW read goes out and its return is held back
+    hold_rmw   = 1'b1;
+    p_rmw_take = 100;
+    p_row_take = 100;
+    p_can      = 100;
+    while (!entry_a.rmw_out) wait_cycles(1);
+    slot_a = entry_a.slot;
+    $display("[%0d]   line A is in slot %0d", cycle, slot_a);
+    record(slot_a == 5, "line A did not land in slot 5");
+    p_rmw_take = 0;
+
+    // Next cycle a host write completes A
+    wr_q.push_back(make_req(line_a, ~64'h0000_0000_00ff_00f0, cycle));
+    wait_written();
+
+    // A's WR issues; the banks of slots 0..4 are held, so slot 5 is the lowest
+    // a new line could take
+    tb_write_mode                  = 1'b1;
+    p_wr_take                      = drain_others ? 40 : 100;
+    blocked_banks                  = '1;
+    blocked_banks[bank_of(line_a)] = 1'b0;
+    if (drain_others) begin
+      blocked_banks = '0;
+      for (int i = 0; i < 5; i++) blocked_banks[bank_of(make_addr(1, i%8, 0, 'h700, i))] = 1'b1;
+    end
+    while (!entry_a.issued) wait_cycles(1);
+    wait_cycles(3);
+
+    // B waits for a slot while A's read is outstanding
+    wr_q.push_back(make_req(line_b, 64'h0f00_0000_0000_0000, cycle));
+    wait_cycles(30);
+    if (!drain_others) begin
+      record(wr_pending && int'(count) == WQ_DEPTH,
+             "B got a slot while A's RMW read was outstanding");
+    end else begin
+      p_rmw_take = 100;
+      for (int i = 0; i < 6; i++) begin
+        wr_q.push_back(make_req(make_addr(0, 1, 1, 'h0a0a, 8 + i), random_strb(), cycle));
+      end
+      wait_cycles(30);
+    end
+
+    // A's old line comes back uncorrectable, and is dropped since A is full
+    foreach (ret_q[i]) begin
+      if (ret_q[i].entry == entry_a) begin
+        ret_q[i].verdict = VERDICT_UNCORR;
+        ret_q[i].held    = 1'b0;
+        ret_q[i].due     = cycle;
+      end
+    end
+    hold_rmw = 1'b0;
+    wait_written();
+    entry_b    = open_entry(line_b);
+    p_rmw_take = 100;
+    if (entry_b != null) begin
+      while (entry_b.slot < 0) wait_cycles(1);
+      $display("[%0d]   line B is in slot %0d", cycle, entry_b.slot);
+      if (!drain_others) record(entry_b.slot == slot_a, "B did not reuse A's slot");
+    end
+    drain();
+  endtask
+
+  // Reuse a drained slot 0..4 cycles after it frees, with forwards in flight
+  task automatic run_reuse_spacing();
+    dram_addr_t addr;
+    int count_before;
+    begin_test("slot reuse at spacings 0..4", 40000);
+    quiet();
+    pool.delete();
+    for (int spacing = 0; spacing <= 4; spacing++) begin
+      // A full queue of complete lines, with reads of some of them
+      tb_write_mode = 1'b0;
+      p_rmw_take    = 0;
+      for (int i = 0; i < WQ_DEPTH; i++) begin
+        wr_q.push_back(make_req(
+                       make_addr(
+                           i % 2, (i / 2) % 8, (i / 16) % 4, 'h900 + spacing, i
+                       ),
+                       (i % 3 == 0) ? '1 : random_strb(),
+                       cycle
+                       ));
+      end
+      p_rmw_take = 100;
+      p_row_take = 100;
+      p_can      = 100;
+      wait_written();
+      for (int i = 0; i < 8; i++) begin
+        lookup_q.push_back(make_addr(i % 2, (i / 2) % 8, 0, 'h900 + spacing, i));
+      end
+      tb_write_mode = 1'b1;
+      p_wr_take     = 50;
+
+      // Each freed slot gets a new partial line after the spacing
+      for (int k = 0; k < 12; k++) begin
+        count_before = int'(count);
+        while (int'(count) >= count_before) wait_cycles(1);
+        wait_cycles(spacing);
+        addr = make_addr(k % 2, 7 - k % 8, 3, 'hb00 + spacing, k);
+        wr_q.push_back(make_req(addr, random_strb(), cycle));
+        lookup_q.push_back(addr);
+        wait_written();
+      end
+      drain();
+    end
+  endtask
+
+  // Reset in mid-traffic, then a write in the first cycle after reset
+  task automatic run_reset();
+    begin_test("reset in mid-traffic", 20000);
+    pool.delete();
+    for (int i = 0; i < 8; i++) pool.push_back(make_addr(0, i % 4, 0, 'h40 + i / 4, i));
+    p_write       = 80;
+    tb_write_mode = 1'b1;
+    wait_cycles(300);
+    reset_all(3);
+    wr_q.push_back(make_req(pool[0], '1, cycle));
+    wait_cycles(1);
+    record(!wr_pending, "write in the first cycle after reset not accepted");
+    wait_cycles(200);
+    drain();
+  endtask
+
+  initial begin
+    passed    = 0;
+    failed    = 0;
+    reports   = 0;
+    cycle     = 0;
+    next_id   = 0;
+    writes    = 0;
+    wr_takes  = 0;
+    rmw_takes = 0;
+    fills     = 0;
+    forwards  = 0;
+    rng_state = SEED;
+    if ($value$plusargs("seed=%d", rng_state)) begin
+      if (rng_state == 0) rng_state = SEED;
+    end
+    rst_n                   = 1'b0;
+    wr_valid                = 1'b0;
+    wr_line                 = '0;
+    wr_pending              = 1'b0;
+    lookup_valid            = 1'b0;
+    lookup_addr             = '0;
+    fwd_req_valid           = 1'b0;
+    fwd_req_slot            = '0;
+    fwd_req_tag             = '0;
+    fwd_cur                 = null;
+    ret_cur                 = null;
+    bank_state              = '0;
+    can_act                 = '0;
+    can_pre                 = '0;
+    can_rd                  = '0;
+    can_wr                  = '0;
+    bank_has_hit            = '0;
+    row_bcast_valid         = 1'b0;
+    row_bcast               = '0;
+    write_mode              = 1'b0;
+    wr_col_take             = 1'b0;
+    rmw_col_take            = 1'b0;
+    wq_row_take             = 1'b0;
+    dec_valid               = 1'b0;
+    dec_line                = '0;
+    ap_bank                 = -1;
+    sched_cfg               = '0;
+    sched_cfg.write_age_cap = CAP_W'(AGE_CAP);
+    sched_cfg.starve_cap    = CAP_W'(AGE_CAP);
+    test_name               = "reset";
+    test_start              = 0;
+    test_budget             = 1000;
+    set_defaults();
+    $display("write-queue unit test, seed %08h", rng_state);
+
+    reset_all(4);
+    run_r1_spacing();
+    run_slot_reuse_rmw(1'b0);
+    run_slot_reuse_rmw(1'b1);
+    run_r5_drain();
+    run_reuse_spacing();
+    run_random("random merges on 8 lines", 8000, 8, 70);
+    run_random("random merges on 32 lines", 8000, 32, 60);
+    run_random("random traffic on 96 lines, full queue", 10000, 96, 90);
+    run_reset();
+
+    $display("%0d writes, %0d WRs, %0d RMW reads, %0d fills, %0d forwards", writes, wr_takes,
+             rmw_takes, fills, forwards);
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "write-queue unit test failed");
+    end
+    running = 1'b0;
+  end
+
+endmodule
