@@ -16,8 +16,8 @@ TB_BUILD := $(BUILD)/tb
 TB_RTL_F := $(SIM_F)
 include dv/tb/tb.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test model clean \
-        test-hmatrix test-ecc test-wq test-sched test-top
+.PHONY: all lint lint-verilator lint-slang elab test mutants model clean \
+        test-hmatrix test-ecc test-phy-if test-wq test-sched test-top
 
 all: lint elab test
 
@@ -47,7 +47,7 @@ elab:
 
 # Self-checking tests; dv/run_suite.sh runs the targets below and adds up their results
 test:
-	@dv/run_suite.sh test-hmatrix test-ecc test-wq test-sched test-top
+	@dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-wq test-sched test-top
 
 # Parity-check matrix proof
 $(BUILD)/venv/done:
@@ -66,10 +66,17 @@ test-wq:
 	$(call SIM_RUN,dv/unit/wq/tb_qz_wq.f,tb_qz_wq,$(SEED))
 
 test-sched:
-	$(call SIM_RUN,dv/unit/sched/tb_qz_sched.f,tb_qz_sched,$(SEED))
+	$(call SIM_RUN,dv/unit/sched/sched.f,tb_sched,$(SEED))
+
+test-phy-if:
+	$(call SIM_RUN,dv/unit/ecc/tb_qz_phy_if.f,tb_qz_phy_if,$(SEED))
 
 # Top-level tests on both builds
 test-top: tb-test
+
+# Mutants of the units whose own tests pass
+mutants:
+	@dv/mutants/run.sh --ci
 
 # Protocol models, outside CI
 model:
