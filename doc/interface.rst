@@ -239,7 +239,8 @@ An access can be presented in the first cycle after ``STATUS.RUNNING`` is set
 and is served normally.
 
 Read data that arrives on ``i_phy_rddata_valid`` while no read is outstanding
-is dropped. This removes data of reads that were in flight when a reset came.
+is dropped, together with the second cycle of its burst, and logged as stray
+read data. This removes data of reads that were in flight when a reset came.
 
 Clearing ``CTRL.ENABLE`` stops the acceptance of new AXI requests:
 ``o_axi_awready`` and ``o_axi_arready`` fall in the next cycle, and
@@ -458,8 +459,8 @@ Write data
 
 For a WR on the column port in cycle ``W``, ``o_phy_wrdata_valid`` is high in
 cycles ``W + T_WL`` and ``W + T_WL + 1``, carrying beats 0 to 7 and 8 to 15.
-The PHY aligns the data to the DRAM write latency. ``T_WL`` must be at least
-4.
+The PHY aligns the data to the DRAM write latency. ``T_WL`` must be between 4
+and 16.
 
 Read data
 ~~~~~~~~~
@@ -699,7 +700,12 @@ When device ``m`` of a rank is marked (``DEV_MARK``), every read of that rank is
 decoded as an erasure of device ``m``. A beat with ``s`` = 0 is clean. Otherwise
 the error in device ``m``'s byte is ``inverse(H_m) s``, where ``H_m`` is device
 ``m``'s block, and it is corrected. The line is corrected when any beat was.
-A degraded rank has no detection left for a second fault. The decode mode is
+A degraded rank has no detection left for a second fault.
+
+A log record names the lowest beat with a nonzero syndrome and its syndrome.
+Its device field is the device of the flipped bit for a single-bit
+correction, the marked device for an erasure correction, and 0 for an
+uncorrectable line. Every field is 0 for a clean line. The decode mode is
 chosen when the data returns, so reads in flight when a device is marked are
 decoded with the new mark.
 
