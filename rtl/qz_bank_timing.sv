@@ -14,7 +14,10 @@ module qz_bank_timing
     input  row_issue_t                                       i_row_issue,
     input  col_issue_t                                       i_col_issue,
     input  logic                                             i_sr_load,
+    // The banks of an absent rank are never reserved
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [NUM_BANK_IDX-1:0]                   i_reserve,
+    /* verilator lint_on UNUSEDSIGNAL */
     output bank_state_t [NUM_BANK_IDX-1:0]                   o_bank_state,
     output logic        [NUM_BANK_IDX-1:0]                   o_can_act,
     output logic        [NUM_BANK_IDX-1:0]                   o_can_pre,

@@ -3,13 +3,18 @@
 module tb_sched;
   import qz_pkg::*;
 
+  // Checker tasks take whole commands and read only some fields, and the cycle
+  // process updates testbench variables with blocking assignments
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off BLKSEQ */
+
   localparam int NUM_RANKS = 2;
   localparam int SLOTS = 16;
   localparam int NUM_TESTS = 12;
   localparam longint NEVER = -64'sd1000000000;
   localparam int DRAIN_LIMIT = 400000;
   localparam longint WATCHDOG_CYCLES = 64'd20000000;
-  localparam int PROGRESS_EVERY = 20000;
+  localparam longint PROGRESS_EVERY = 20000;
 
   // Clock and reset
   logic clk;
@@ -185,10 +190,10 @@ module tb_sched;
   function automatic dram_addr_t addr_of(input entry_t e);
     dram_addr_t a;
     a.rank = RANK_W'(e.rank);
-    a.bg = BG_W'(e.bg);
+    a.bg   = BG_W'(e.bg);
     a.bank = BANK_W'(e.bank);
-    a.row = ROW_W'(e.row);
-    a.col = COL_W'(e.col);
+    a.row  = ROW_W'(e.row);
+    a.col  = COL_W'(e.col);
     return a;
   endfunction
 
@@ -253,8 +258,8 @@ module tb_sched;
   task automatic need(input string rule, input longint later, input longint earlier,
                       input int value, input bit earlier_col, input bit later_col);
     if (later - earlier < min_clocks(value, earlier_col, later_col)) begin
-      fail($sformatf("%s violated: %0d DRAM clocks apart, register %0d", rule, later - earlier,
-                     value));
+      fail($sformatf(
+           "%s violated: %0d DRAM clocks apart, register %0d", rule, later - earlier, value));
     end
   endtask
 
@@ -269,9 +274,9 @@ module tb_sched;
       cb[b].ap_until = NEVER;
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
-      cr[r].in_sr = resume;
-      cr[r].t_sre = NEVER;
-      cr[r].t_srx = NEVER;
+      cr[r].in_sr   = resume;
+      cr[r].t_sre   = NEVER;
+      cr[r].t_srx   = NEVER;
       cr[r].t_refab = NEVER;
       for (int i = 0; i < BANKS_PER_BG; i++) cr[r].t_refsb[i] = NEVER;
       cr[r].t_refsb_any = NEVER;
@@ -336,16 +341,17 @@ module tb_sched;
         need("tRC", d, cb[b].t_act, int'(timing.rc), 1'b0, 1'b0);
         for (int g = 0; g < NUM_BG; g++) begin
           need((g == int'(ri.bg)) ? "tRRD_L" : "tRRD_S", d, cr[r].t_act_bg[g],
-               int'((g == int'(ri.bg)) ? timing.rrd_l : timing.rrd_s), 1'b0, 1'b0);
+               ((g == int'(ri.bg)) ? int'(timing.rrd_l) : int'(timing.rrd_s)), 1'b0, 1'b0);
         end
         need("tFAW", d, cr[r].act_hist[3], int'(timing.faw), 1'b0, 1'b0);
         need("tRFC", d, cr[r].t_refab, int'(timing.rfc), 1'b0, 1'b0);
         for (int i = 0; i < BANKS_PER_BG; i++) begin
-          if (i == int'(ri.bank)) need("tRFCsb", d, cr[r].t_refsb[i], int'(timing.rfcsb), 1'b0, 1'b0);
+          if (i == int'(ri.bank))
+            need("tRFCsb", d, cr[r].t_refsb[i], int'(timing.rfcsb), 1'b0, 1'b0);
           else need("tREFSBRD", d, cr[r].t_refsb[i], int'(timing.refsbrd), 1'b0, 1'b0);
         end
-        cb[b].open = 1'b1;
-        cb[b].row = int'(ri.row);
+        cb[b].open  = 1'b1;
+        cb[b].row   = int'(ri.row);
         cb[b].t_act = d;
         for (int k = 3; k > 0; k--) cr[r].act_hist[k] = cr[r].act_hist[k-1];
         cr[r].act_hist[0] = d;
@@ -421,8 +427,9 @@ module tb_sched;
     rank_awake(r, d, 1'b1);
 
     // Same-cycle exclusions
-    if ((ri.cmd == ROW_ACT || ri.cmd == ROW_PRE) &&
-        (bank_index(int'(ri.rank), int'(ri.bg), int'(ri.bank)) == b)) begin
+    if ((ri.cmd == ROW_ACT || ri.cmd == ROW_PRE) && (bank_index(
+            int'(ri.rank), int'(ri.bg), int'(ri.bank)
+        ) == b)) begin
       fail("row and column command to one bank in one cycle");
     end
     if ((ri.cmd == ROW_PRESB || ri.cmd == ROW_REFSB) && (int'(ri.rank) == r) &&
@@ -437,17 +444,17 @@ module tb_sched;
     if (!cb[b].open) begin
       fail($sformatf("%s to closed bank %0d", ci.cmd.name(), b));
     end else if (cb[b].row != entry_row) begin
-      fail($sformatf("%s to bank %0d reaches row %0d, wanted %0d", ci.cmd.name(), b, cb[b].row,
-                     entry_row));
+      fail($sformatf(
+           "%s to bank %0d reaches row %0d, wanted %0d", ci.cmd.name(), b, cb[b].row, entry_row));
     end
     need("tRCD", d, cb[b].t_act, int'(timing.rcd), 1'b0, 1'b1);
 
     if (ci.cmd == COL_RD) begin
       for (int h = 0; h < NUM_BG; h++) begin
         need((h == g) ? "tCCD_L" : "tCCD_S", d, cr[r].t_rd_bg[h],
-             int'((h == g) ? timing.ccd_l : timing.ccd_s), 1'b1, 1'b1);
+             ((h == g) ? int'(timing.ccd_l) : int'(timing.ccd_s)), 1'b1, 1'b1);
         need((h == g) ? "tWTR_L" : "tWTR_S", d, cr[r].t_wr_bg[h],
-             int'((h == g) ? timing.wtr_l : timing.wtr_s), 1'b1, 1'b1);
+             ((h == g) ? int'(timing.wtr_l) : int'(timing.wtr_s)), 1'b1, 1'b1);
       end
       for (int q = 0; q < NUM_RANKS; q++) begin
         if (q != r) begin
@@ -461,7 +468,7 @@ module tb_sched;
     end else begin
       for (int h = 0; h < NUM_BG; h++) begin
         need((h == g) ? "tCCD_L_WR" : "tCCD_S", d, cr[r].t_wr_bg[h],
-             int'((h == g) ? timing.ccd_l_wr : timing.ccd_s), 1'b1, 1'b1);
+             ((h == g) ? int'(timing.ccd_l_wr) : int'(timing.ccd_s)), 1'b1, 1'b1);
       end
       for (int q = 0; q < NUM_RANKS; q++) begin
         need("tRTW", d, cr[q].t_rd_any, int'(timing.rtw), 1'b1, 1'b1);
@@ -520,13 +527,13 @@ module tb_sched;
       end else begin
         cr[r].owed_cycles++;
         if (cr[r].owed_cycles == step_bound) begin
-          fail($sformatf("rank %0d at its refresh limit for %0d cycles without a REF", r,
-                         step_bound));
+          fail($sformatf("rank %0d at its refresh limit for %0d cycles without a REF", r, step_bound
+               ));
         end
       end
       if (cr[r].debt > int'(cfg.ref_postpone) + 1) begin
-        fail($sformatf("rank %0d refresh debt %0d past the limit %0d", r, cr[r].debt,
-                       cfg.ref_postpone));
+        fail($sformatf(
+             "rank %0d refresh debt %0d past the limit %0d", r, cr[r].debt, cfg.ref_postpone));
       end
       if (cr[r].debt < -int'(cfg.ref_pullin)) begin
         fail($sformatf("rank %0d refresh pulled in to debt %0d", r, cr[r].debt));
@@ -566,7 +573,7 @@ module tb_sched;
   task automatic check_takes(output int col_row);
     int takes;
     col_row = -1;
-    takes = int'(rd_col_take) + int'(wr_col_take) + int'(rmw_col_take);
+    takes   = int'(rd_col_take) + int'(wr_col_take) + int'(rmw_col_take);
     if (takes > 1) fail("two column takes");
     if (col_issue.valid != (takes == 1)) fail("column command without exactly one take");
     if (rd_col_take) begin
@@ -578,7 +585,7 @@ module tb_sched;
       end
       if (write_mode) fail("host RD in write mode");
       if (!rd_credit_ok) fail("RD without read credit");
-      col_row = rq[rd_col_cand.idx].row;
+      col_row = rq[int'(rd_col_cand.idx)].row;
     end
     if (rmw_col_take) begin
       if (!rmw_col_cand.valid || col_issue.cmd != COL_RD || col_issue.src != SRC_RMW ||
@@ -588,7 +595,7 @@ module tb_sched;
         fail("RMW RD does not match its candidate");
       end
       if (!rd_credit_ok) fail("RMW RD without read credit");
-      col_row = wq[rmw_col_cand.idx].row;
+      col_row = wq[int'(rmw_col_cand.idx)].row;
     end
     if (wr_col_take) begin
       if (!wr_col_cand.valid || col_issue.cmd != COL_WR || col_issue.idx != wr_col_cand.idx ||
@@ -597,7 +604,7 @@ module tb_sched;
         fail("WR does not match its candidate");
       end
       if (!write_mode) fail("WR in read mode");
-      col_row = wq[wr_col_cand.idx].row;
+      col_row = wq[int'(wr_col_cand.idx)].row;
     end
     if (rd_row_take && wq_row_take) fail("two row takes");
     if (rd_row_take && (row_issue.cmd != rd_row_cand.cmd || row_issue.row != rd_row_cand.addr.row ||
@@ -621,16 +628,16 @@ module tb_sched;
   // Retire taken candidates
   task automatic apply_takes();
     if (rd_col_take) begin
-      rq[rd_col_cand.idx].valid = 1'b0;
+      rq[int'(rd_col_cand.idx)].valid = 1'b0;
       completed++;
     end
     if (wr_col_take) begin
-      wq[wr_col_cand.idx].valid = 1'b0;
+      wq[int'(wr_col_cand.idx)].valid = 1'b0;
       completed++;
     end
     if (rmw_col_take) begin
-      wq[rmw_col_cand.idx].rmw_sent = 1'b1;
-      wq[rmw_col_cand.idx].rmw_ready_at = cycle + longint'(rand_range(4, 30));
+      wq[int'(rmw_col_cand.idx)].rmw_sent = 1'b1;
+      wq[int'(rmw_col_cand.idx)].rmw_ready_at = cycle + longint'(rand_range(4, 30));
     end
     for (int s = 0; s < SLOTS; s++) begin
       if (wq[s].valid && wq[s].partial && wq[s].rmw_sent && cycle >= wq[s].rmw_ready_at) begin
@@ -680,16 +687,16 @@ module tb_sched;
     bit starved;
     bit aged;
 
-    rd_col_nxt = '0;
-    rd_row_nxt = '0;
-    wr_col_nxt = '0;
-    rmw_col_nxt = '0;
-    wq_row_nxt = '0;
-    best_rd_col = 64'h7fffffffffffffff;
-    best_rd_row = best_rd_col;
-    best_wr_col = best_rd_col;
+    rd_col_nxt   = '0;
+    rd_row_nxt   = '0;
+    wr_col_nxt   = '0;
+    rmw_col_nxt  = '0;
+    wq_row_nxt   = '0;
+    best_rd_col  = 64'h7fffffffffffffff;
+    best_rd_row  = best_rd_col;
+    best_wr_col  = best_rd_col;
     best_rmw_col = best_rd_col;
-    best_wq_row = best_rd_col;
+    best_wq_row  = best_rd_col;
     for (int b = 0; b < NUM_BANK_IDX; b++) begin
       hits_rq[b] = 0;
       hits_wq[b] = 0;
@@ -808,9 +815,9 @@ module tb_sched;
     end
 
     for (int b = 0; b < NUM_BANK_IDX; b++) begin
-      rq_hit_any_nxt[b] = hits_rq[b] > 0;
+      rq_hit_any_nxt[b]   = hits_rq[b] > 0;
       rq_hit_multi_nxt[b] = hits_rq[b] > 1;
-      wq_hit_any_nxt[b] = hits_wq[b] > 0;
+      wq_hit_any_nxt[b]   = hits_wq[b] > 0;
       wq_hit_multi_nxt[b] = hits_wq[b] > 1;
     end
     rq_dram_reads_nxt = QUEUE_CNT_W'(rq_count);
@@ -960,9 +967,7 @@ module tb_sched;
   task automatic run_test();
     int drain;
     int queued;
-    int start_errors;
     errors = 0;
-    start_errors = 0;
     rng_state = test.seed;
     randomize_settings();
     $display("test %s (seed %0d): samebank %0d, resume %0d, refi %0d, postpone %0d, pullin %0d",
@@ -1085,10 +1090,10 @@ module tb_sched;
     tests[7] = make_test("wide_samebank", 32'hfeed_f00d, 2, 1'b1, 1'b0, 1'b0, 40, 40, 20, 40000);
     tests[8] = make_test("reads_only", 32'h3141_5926, 0, 1'b0, 1'b0, 1'b0, 80, 0, 0, 15000);
     tests[9] = make_test("partial_writes", 32'h2718_2818, 0, 1'b1, 1'b0, 1'b0, 10, 80, 90, 15000);
-    tests[10] = make_test("r3_samebank_hot_index", 32'h0003_0001, 0, 1'b1, 1'b0, 1'b1, 100, 100,
-                          10, 40000);
-    tests[11] = make_test("r3_allbank_hot_index", 32'h0003_0002, 0, 1'b0, 1'b0, 1'b1, 100, 100,
-                          10, 40000);
+    tests[10] =
+        make_test("r3_samebank_hot_index", 32'h0003_0001, 0, 1'b1, 1'b0, 1'b1, 100, 100, 10, 40000);
+    tests[11] =
+        make_test("r3_allbank_hot_index", 32'h0003_0002, 0, 1'b0, 1'b0, 1'b1, 100, 100, 10, 40000);
     for (int k = 0; k < NUM_TESTS; k++) begin
       test = tests[k];
       run_test();
