@@ -1,0 +1,252 @@
+Ordering models
+===============
+
+Two Murphi models check the ordering rules of the host side and the write
+queue before the queue RTL is trusted. They are checked with Rumur. The host
+ordering model (``dv/protocol/host_order.m``) follows requests as messages
+between the front end, the queues and DRAM. The write-queue pipeline model
+(``dv/protocol/wq_pipe.m``) follows the merge pipeline and the write-data RAM
+cycle by cycle. Both stop at the first error and print the trace that leads to
+it.
+
+Running the models
+------------------
+
+``make model`` runs ``dv/protocol/run_models.sh``, which needs the Debian
+package ``rumur`` and a C compiler. The script turns each model into C, compiles
+it with ``-O2 -mcx16``, runs it with two threads and a limit of five minutes,
+and ends with a line ``N passed, N failed``. It exits non-zero when a model
+does not compile, fails a property or does not finish. Set
+``MODEL_BUILD_DIR`` to keep the generated files and logs, otherwise they go to
+a temporary folder.
+
+.. code-block:: sh
+
+   MODEL_BUILD_DIR=build/model dv/protocol/run_models.sh
+
+Idle fields are undefined (a freed slot, an empty stage, a finished request),
+so states that differ only in stale values are counted once. A state with no
+enabled rule is reported as a deadlock.
+
+.. list-table:: Results printed by ``make model``
+   :header-rows: 1
+
+   * - Run
+     - States
+     - Rules fired
+     - Time
+     - Result
+   * - ``host_order``
+     - 3,327,538
+     - 10,479,879
+     - 43 s
+     - pass
+   * - ``wq_pipe``
+     - 228,436
+     - 759,518
+     - 88 s
+     - pass
+   * - each run with one rule removed
+     - under 150,000
+     - under 320,000
+     - 2 s or less
+     - fails as expected
+
+Most of the ``wq_pipe`` time is spent proving its liveness property after the
+states have been explored (about 30 s).
+
+Host ordering model
+-------------------
+
+Two AXI IDs send reads, full and partial writes, writes of both lines and
+fences to two lines. Line A lies in the persistent window and line B does not.
+A line has two byte groups (bytes 0 to 31 and 32 to 63), which is enough for
+two partial writes to complete a line between them. Every write carries its
+own version number, so a stale byte is seen as a smaller number.
+
+The model contains:
+
+* The front end. Lines enter the write queue in AW order, a write's B is sent
+  once every line of it is queued, and a fence's B once every earlier
+  persistent write is queued. R data leaves per ID in AR order through a chain
+  of read tags.
+* The write queue with two slots. A line write merges into the one unissued
+  entry of its line or opens a new entry. A partial entry issues its RMW read,
+  and the returned line fills the bytes that no write has set. An entry whose
+  strobes become full needs no fill, and RMW data that returns for it is
+  discarded. A complete entry issues its WR. An entry is freed when its data
+  has left, no forward is pending and no RMW read is outstanding.
+* The read queue with two tags. A read looks up the newest entry of its line.
+  It is answered from a complete entry, waits on a partial one, and goes to
+  DRAM when there is none.
+* DRAM, which applies commands in issue order and returns read data in
+  command order.
+* An ADR. AW and AR stop, the front end queues what it holds, DRAM-bound host
+  reads are held, every write is drained, and DRAM is then checked. When ADR
+  falls the held reads continue.
+
+A message that its receiver does not expect is an error, for example read data
+for a tag with no read outstanding or RMW data for a slot with no RMW read
+outstanding. The model checks that:
+
+* a read accepted after a write's B returns that write's bytes or newer ones;
+* R data of one ID returns in AR order and B responses in AW order;
+* a fence completes only after every earlier persistent write is queued;
+* after ADR, DRAM holds the newest queued write of every byte, so every
+  acknowledged write is there;
+* a forward returns the data of its own line, and RMW data lands only in the
+  entry that asked for it;
+* a line has at most one unissued entry;
+* no state is stuck before every request has completed.
+
+Write-queue pipeline model
+--------------------------
+
+The pipeline model runs one subchannel's write queue clock by clock with two
+slots, two lines of two byte groups, three line writes and one host read.
+Every cycle it chooses freely whether a WR is taken, an RMW read issues, RMW
+data returns, a line write arrives and a read is looked up. The stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle
+     - Action
+   * - entry
+     - line write transfer or fill
+     - RAM read of the slot
+   * - merge
+     - next
+     - merge the bytes over the RAM word or a bypassed word
+   * - write
+     - next
+     - RAM write of the whole word
+   * - done
+     - next
+     - holds the written word for the bypass
+
+The RAM has one read and one write port and no write mask. A read and a write
+of one address in the same cycle return the old word. The merge stage takes
+its word from the write stage when that holds the same slot, else from the
+done stage, else from the RAM. The RAM read port serves the WR read-out, then
+the pipeline entry, then forwards. A returning fill enters ahead of a line
+write, which waits (``wr_ready`` low) while the port is taken.
+
+The model checks that the WR read-out returns exactly the bytes acknowledged
+for the entry, that the entry taken by a WR holds the newest acknowledged byte
+of its line, that a forward returns the data of its own line and nothing older
+than what was acknowledged when the read was looked up, that RMW data lands
+only in the slot of its own line, that the one-entry fill buffer never
+overflows, and that every write reaches DRAM and the read completes.
+
+What the models leave out
+-------------------------
+
+The host ordering model runs with three requests. With four it had not
+finished after ten minutes and more than 70 million states, so it was cut
+down. A write of both lines is always a full-line write for the same reason.
+Both models leave out:
+
+* ECC, retry, poison, isolation and scrub (the scrub writer of the pipeline is
+  not modelled);
+* DECERR, bursts longer than one line per request, and the W channel apart
+  from AW;
+* the second subchannel and the second rank;
+* scheduler priorities, watermarks, the write-age cap and the starvation cap.
+  The scheduler picks any eligible command, so the models show that every
+  request can complete, not that it completes within a bound (design-review
+  finding R2 needs its own test);
+* the RMW read ages and the read-queue depth beyond two tags.
+
+The host ordering model folds the WR data read-out into the WR issue, because
+nothing merges into an issued entry. The pipeline model has no ADR and no
+DRAM-bound host reads, lets a forward be requested in the cycle of its lookup,
+and checks forward data at the RAM read instead of the fixed number of cycles
+later at ``fwd_ret_valid``.
+
+Decisions for the specification
+-------------------------------
+
+The models needed the rules below, which the architecture does not state.
+Each must become a rule of the specification.
+
+#. The write-data RAM returns the old word when one address is read and written
+   in the same cycle. The merge pipeline therefore has a done stage after the
+   write stage, and both bypass into the merge stage, the write stage first.
+#. A slot has left the pipeline when no merge for it sits in the fill buffer,
+   the merge stage or the write stage. ``fwd_ok`` and the WR candidate both
+   require this, so the WR read-out needs no bypass.
+#. A line write that arrives in the cycle of the WR take of its line's entry
+   opens a new entry.
+#. The lookup of a read sees the write queue as it was before the current
+   cycle. A line write accepted in the same cycle is not found, which is
+   allowed because that write's B comes later.
+#. RMW data has no ready and the WR read-out has the RAM read port first, so
+   ``qz_wq`` holds one fill in a buffer. A fill waits at most one cycle,
+   because a WR take and a returned line each occupy two cycles. A waiting
+   fill enters the pipeline ahead of line writes.
+#. A fill writes the bytes that no line write had set when the fill entered
+   the pipeline. Line writes that enter after it merge over it.
+#. An RMW read issued in the cycle in which a line write fills the entry's
+   strobes stays outstanding, and its data is discarded on return.
+#. RMW data is routed by slot alone. Data for a slot with no RMW read
+   outstanding is an assertion failure in ``qz_wq``.
+#. B is sent at the line transfer into ``qz_wq``, not when the merge leaves
+   the pipeline. The pipeline is in order and the lookup finds a line that is
+   still in it. The ADR drain must wait until the pipeline is empty.
+#. Forwards continue during the ADR drain, and only DRAM-bound host reads are
+   held. The drain is complete when every write-queue slot is free. If forwards
+   were held, an entry with a pending forward could never be freed.
+#. When the newest entry of a line is freed while an older entry of that line
+   still waits for a forward, a new read of the line goes to DRAM. That is
+   correct because the newer entry's WR was issued after the older one's and
+   DRAM applies writes in command order.
+#. A forward may return bytes of writes accepted after its read, never bytes
+   older than the newest write acknowledged before the read.
+#. A write of several lines is acknowledged when its last line is transferred,
+   and a fence is acknowledged when it is the oldest write or fence without a
+   B.
+
+Counterexamples
+---------------
+
+Each rule below was removed in one run to show that it matters. The switches
+(``BYPASS_RULE``, ``FWD_COUNT_RULE`` and ``RMW_HOLD_RULE``) are constants of
+the models and exist only for these runs. They are not options of the design.
+``run_models.sh`` makes each variant, expects the failure and counts it as
+passed. Each trace is written up as a test case for the top-level and
+write-queue tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Model
+     - What goes wrong
+     - Case file
+   * - Same-slot bypass into the merge stage
+     - ``wq_pipe``
+     - A merge two cycles after another into the same slot reads the word from
+       before the first merge and writes it back, so acknowledged bytes are
+       lost.
+     - ``dv/tests/cases/order_bypass.txt``
+   * - Pending-forward count
+     - ``wq_pipe``
+     - A slot is freed while a forward waits for the RAM read port, is reused
+       by another line, and the forward returns that line's data.
+     - ``dv/tests/cases/order_fwd_count.txt``
+   * - Pending-forward count
+     - ``host_order``
+     - A read waits on a partial entry, the entry is written and freed, and the
+       slot is reused before the forward.
+     - ``dv/tests/cases/order_host_fwd_count.txt``
+   * - No free while an RMW read is outstanding
+     - ``wq_pipe``
+     - An entry filled by a later write is written and freed before its RMW
+       data returns. The data arrives for a free or reused slot.
+     - ``dv/tests/cases/order_rmw_hold.txt``
+   * - No free while an RMW read is outstanding
+     - ``host_order``
+     - As above, at the message level.
+     - ``dv/tests/cases/order_host_rmw_hold.txt``
