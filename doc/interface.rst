@@ -351,6 +351,14 @@ Ordering where requests meet
      - The host bytes are merged into the entry and win. *Scrub not built*
    * - Host access to a line under isolation
      - The access waits until the isolation has restored the line. *Not built*
+   * - Read and write accepted in the same cycle to one line
+     - Order is free, because the write's B comes later
+   * - Read answered from the write queue
+     - The data holds every write acknowledged before the read was accepted and
+       may hold bytes of later writes to the line
+   * - ADR and reads answered from the write queue
+     - Forwards continue during the drain and only DRAM-bound reads are held,
+       so every write-queue entry can be freed. *ADR not built*
 
 Address map
 -----------

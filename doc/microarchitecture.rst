@@ -181,3 +181,24 @@ delivers one ``dec_line_t`` per line, with its verdict, to ``qz_rq`` (source
 the slot). A host line whose verdict is uncorrectable on its first read is
 read once more by the same entry. A line that is uncorrectable on both reads,
 or stored poisoned, is returned with poison.
+
+Write-queue pipeline rules
+--------------------------
+
+The ordering models (see Ordering models, Decisions for the specification)
+fixed the internal rules of the write queue that the architecture left open.
+The write-data RAM returns the old word when one address is read and written
+in one cycle, so the merge pipeline keeps a done stage after its write stage
+and both bypass into the merge stage. A slot has left the pipeline when no
+merge for it sits in the fill buffer, the merge stage or the write stage, and
+both ``fwd_ok`` and the WR candidate wait for that. RMW data has no ready, so
+one fill is held in a buffer and enters the pipeline ahead of line writes. A
+fill writes only the bytes that no line write had set when it entered. A line
+write that arrives in the cycle of its entry's WR take opens a new entry. An
+RMW read issued in the cycle in which a line write completes the strobes stays
+outstanding, and its data is discarded on return. The read lookup sees the
+queue as it was before the current cycle.
+
+An auto-precharge closes its bank in the bank table at the column command, so
+the queues clear the row-hit bits of that bank on a column command with
+auto-precharge, as they do for a PRE broadcast.
