@@ -143,9 +143,10 @@ overflows, and that every write reaches DRAM and the read completes.
 What the models leave out
 -------------------------
 
-The host ordering model runs with three requests. With four it had not
-finished after ten minutes and more than 70 million states, so it was cut
-down. A write of both lines is always a full-line write for the same reason.
+The host ordering model runs with three requests. With four it had explored
+more than 35 million states after five minutes, with millions still queued, so
+it was cut down. A write of both lines is always a full-line write, which took
+the three-request run from 12.6 million states to the figure above.
 Both models leave out:
 
 * ECC, retry, poison, isolation and scrub (the scrub writer of the pipeline is
@@ -155,8 +156,8 @@ Both models leave out:
 * the second subchannel and the second rank;
 * scheduler priorities, watermarks, the write-age cap and the starvation cap.
   The scheduler picks any eligible command, so the models show that every
-  request can complete, not that it completes within a bound (design-review
-  finding R2 needs its own test);
+  request can complete, not that it completes within a bound (finding R2 of
+  the design review needs its own test);
 * the RMW read ages and the read-queue depth beyond two tags.
 
 The host ordering model folds the WR data read-out into the WR issue, because
