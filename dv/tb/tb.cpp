@@ -228,7 +228,9 @@ void Tb::tick() {
   dut_->eval(false);
   dut_->phy_outputs(phy_pins, build.num_subch);
   const uint64_t violations_before = ddr_violations();
-  for (int s = 0; s < build.num_subch; ++s) phy_pins.in[s] = ddr[s]->tick(phy_pins.out[s]);
+  // Keep reset-cycle outputs from the device models: a synchronous reset has not
+  // cleared them before the first edge, and the reset rule below checks the rest
+  for (int s = 0; s < build.num_subch; ++s) phy_pins.in[s] = ddr[s]->tick(in_reset ? qz::PhyOut() : phy_pins.out[s]);
   dut_->phy_inputs(phy_pins, build.num_subch);
   dut_->eval(false);
   dut_->host_outputs(axi_pins, apb_pins, misc, data_bytes);
@@ -250,6 +252,8 @@ void Tb::tick() {
   if (!in_reset && !enabled_ && (axi_pins.awready || axi_pins.wready || axi_pins.arready))
     error("an AXI ready is high before the controller was enabled");
 
+  if (options.verbose) trace(in_reset);
+
   if (!in_reset) {
     axi.sample(axi_pins, cycle);
     const bool handshake = (axi_pins.awvalid && axi_pins.awready) || (axi_pins.wvalid && axi_pins.wready) ||
@@ -264,6 +268,49 @@ void Tb::tick() {
   dut_->eval(true);
   ++cycle;
   watchdog();
+}
+
+// Print the port activity of this cycle
+void Tb::trace(bool in_reset) const {
+  if (cycle < options.trace_from || cycle > options.trace_to) return;
+  const unsigned long long now = cycle;
+  if (in_reset) return;
+  const AxiPins& a = axi_pins;
+  if (a.awvalid && a.awready)
+    std::printf("trace %llu AW id %d addr 0x%llx len %d size %d burst %d lock %d user %d\n", now, a.awid,
+                static_cast<unsigned long long>(a.awaddr), a.awlen, a.awsize, a.awburst, a.awlock, a.awuser);
+  if (a.wvalid && a.wready)
+    std::printf("trace %llu W strb 0x%llx last %d\n", now, static_cast<unsigned long long>(a.wstrb), a.wlast);
+  if (a.bvalid) std::printf("trace %llu B%s id %d resp %d\n", now, a.bready ? "" : " (stalled)", a.bid, a.bresp);
+  if (a.arvalid && a.arready)
+    std::printf("trace %llu AR id %d addr 0x%llx len %d size %d burst %d lock %d\n", now, a.arid,
+                static_cast<unsigned long long>(a.araddr), a.arlen, a.arsize, a.arburst, a.arlock);
+  if (a.rvalid && a.rready) {
+    std::string data;
+    char byte[4];
+    for (int lane = build.data_bytes - 1; lane >= 0; --lane) {
+      std::snprintf(byte, sizeof byte, "%02x", a.rdata[lane]);
+      data += byte;
+    }
+    std::printf("trace %llu R id %d resp %d last %d user %d data %s\n", now, a.rid, a.rresp, a.rlast, a.ruser,
+                data.c_str());
+  }
+  static const char* const kRowNames[] = {"NOP", "ACT", "PRE", "PREsb", "PREab", "REFab", "REFsb", "SRE",
+                                          "SRX", "PDE", "PDX", "?11", "?12", "?13", "?14", "?15"};
+  for (int s = 0; s < build.num_subch; ++s) {
+    const qz::PhyOut& out = phy_pins.out[s];
+    if (out.row_valid)
+      std::printf("trace %llu phy%d %s rank %d bg %d bank %d row 0x%x\n", now, s, kRowNames[out.row_cmd & 15],
+                  out.row_rank, out.row_bg, out.row_bank, out.row_row);
+    if (out.col_valid)
+      std::printf("trace %llu phy%d %s%s rank %d bg %d bank %d col %d\n", now, s, out.col_wr ? "WR" : "RD",
+                  out.col_ap ? "A" : "", out.col_rank, out.col_bg, out.col_bank, out.col_col);
+    if (out.wrdata_valid) std::printf("trace %llu phy%d wrdata beat0 0x%010llx\n", now, s,
+                                      static_cast<unsigned long long>(out.wrdata.beat(0)));
+    if (phy_pins.in[s].rddata_valid)
+      std::printf("trace %llu phy%d rddata beat0 0x%010llx\n", now, s,
+                  static_cast<unsigned long long>(phy_pins.in[s].rddata.beat(0)));
+  }
 }
 
 void Tb::watchdog() {

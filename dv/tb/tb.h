@@ -25,6 +25,8 @@ struct Options {
   uint64_t max_cycles = 3000000;
   uint64_t hang_cycles = 20000;
   bool verbose = false;
+  uint64_t trace_from = 0;
+  uint64_t trace_to = ~0ull;
   std::vector<std::string> sim_args;
 };
 
@@ -106,6 +108,7 @@ class Tb {
 
  private:
   void watchdog();
+  void trace(bool in_reset) const;
   void eval_phase();
 
   std::unique_ptr<Dut> dut_;

@@ -20,7 +20,7 @@ std::vector<TestEntry>& test_registry() {
 namespace {
 
 void usage() {
-  std::printf("usage: tb --test NAME [--seed N] [--max-cycles N] [--hang-cycles N] [--list] [+simulator args]\n");
+  std::printf("usage: tb --test NAME [--seed N] [--max-cycles N] [--hang-cycles N] [--verbose] [--trace FROM:TO] [--list] [+simulator args]\n");
 }
 
 }  // namespace
@@ -42,6 +42,12 @@ int main(int argc, char** argv) {
       list = true;
     } else if (arg == "--verbose") {
       options.verbose = true;
+    } else if (arg == "--trace" && i + 1 < argc) {
+      // Port trace of cycles FROM:TO
+      options.verbose = true;
+      char* end = nullptr;
+      options.trace_from = std::strtoull(argv[++i], &end, 0);
+      if (end && *end == ':') options.trace_to = std::strtoull(end + 1, nullptr, 0);
     } else if (!arg.empty() && arg[0] == '+') {
       options.sim_args.push_back(arg);
     } else {

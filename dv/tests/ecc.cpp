@@ -155,14 +155,27 @@ TB_TEST(ecc_stored_poison) {
   tb.drain();
 }
 
-// A host write of exactly the signature reads back as poison
+// A host write of exactly the signature reads back as poison, from the write queue and from DRAM
 TB_TEST(ecc_signature_write) {
   if (!tb.start()) return;
-  tb.axi.write_line(0, 0x90000, qz::Ecc::poison_signature());
+  const uint64_t line = 0x90000;
+
+  // Read right after the B, while the line can still be in the write queue
+  tb.axi.write_line(0, line, qz::Ecc::poison_signature());
   tb.drain();
-  read_line(tb, 1, 0x90000);
+  read_line(tb, 1, line);
   tb.drain();
-  tb.check(tb.axi.poison_seen > 0, "signature line did not read as poison");
+  const uint64_t early = tb.axi.poison_seen;
+  tb.progress("signature read after its B: %llu poisoned beats", static_cast<unsigned long long>(early));
+
+  // Read again once the line is in DRAM
+  settle(tb);
+  read_line(tb, 2, line);
+  tb.drain();
+  const uint64_t late = tb.axi.poison_seen - early;
+  tb.progress("signature read from DRAM: %llu poisoned beats", static_cast<unsigned long long>(late));
+  tb.check(early > 0, "signature line read right after its B did not read as poison");
+  tb.check(late > 0, "signature line read from DRAM did not read as poison");
 }
 
 // A single stuck cell gives a corrected line and sets no device mark; a later flip elsewhere is corrected too
