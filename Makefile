@@ -25,25 +25,19 @@ all: lint elab test
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@set -e; for build in $(BUILDS); do \
-	  echo "lint: Verilator, $$build build"; \
+	@$(foreach build,$(BUILDS),echo "lint: Verilator, $(build) build" && \
 	  verilator --lint-only -Wall rtl/lint_waivers.vlt -f $(SIM_F) --top-module $(TOP) \
-	    $(PARAMS_$$build); \
-	done; echo "lint: Verilator clean"
+	    $(PARAMS_$(build)) && ) echo "lint: Verilator clean"
 
 lint-slang:
-	@set -e; for build in $(BUILDS); do \
-	  echo "lint: slang, $$build build"; \
-	  slang -q -f $(SIM_F) --top $(TOP) \
-	    $$(echo "$(PARAMS_$$build)" | sed 's/-G/-G /g'); \
-	done; echo "lint: slang clean"
+	@$(foreach build,$(BUILDS),echo "lint: slang, $(build) build" && \
+	  slang -q -f $(SIM_F) --top $(TOP) $(subst -G,-G ,$(PARAMS_$(build))) && ) \
+	  echo "lint: slang clean"
 
 # Elaborate each build for synthesis
 elab:
-	@set -e; for build in $(BUILDS); do \
-	  echo "elab: $$build build"; \
-	  $(ELAB_CHECK) $(PARAMS_$$build) -f $(RTL_F); \
-	done; echo "elab: both builds clean"
+	@$(foreach build,$(BUILDS),echo "elab: $(build) build" && \
+	  $(ELAB_CHECK) $(PARAMS_$(build)) -f $(RTL_F) && ) echo "elab: both builds clean"
 
 # Self-checking tests; dv/run_suite.sh runs the targets below and adds up their results
 test:
@@ -80,7 +74,7 @@ mutants:
 
 # Protocol models, outside CI
 model:
-	dv/protocol/run_models.sh $(BUILD)/model
+	MODEL_BUILD_DIR=$(abspath $(BUILD))/model dv/protocol/run_models.sh
 
 clean:
 	rm -rf $(BUILD)
