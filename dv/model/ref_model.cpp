@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 
 #include "qz_ecc_cols.inc"
@@ -22,6 +23,15 @@ std::string hex_bytes(const uint8_t* bytes, int first, int last) {
     text += buffer;
   }
   return text;
+}
+
+// Line whose history is printed, from QZ_WATCH_LINE, for debugging a mismatch
+uint64_t watched_line() {
+  static const uint64_t line = [] {
+    const char* text = std::getenv("QZ_WATCH_LINE");
+    return text ? std::strtoull(text, nullptr, 0) : ~0ull;
+  }();
+  return line;
 }
 
 }  // namespace
@@ -385,6 +395,8 @@ std::vector<RefModel::LineWrite> RefModel::merge_write(const WriteTxn& txn) cons
       const int offset = byte_addr % kLineBytes;
       target.data[offset] = txn.wdata[n][lane];
       target.mask |= 1ull << offset;
+      if (line == watched_line() && txn.b_cycle == kNever)
+        std::printf("watch   beat %zu byte %d = %02x\n", n, offset, txn.wdata[n][lane]);
     }
   }
   return lines;
@@ -449,6 +461,11 @@ void RefModel::write_accepted(WriteTxn& txn, uint64_t cycle) {
       next.known = known | write.mask;
     }
     next.poison = next.data == Ecc::poison_signature();
+    if (write.line == watched_line())
+      std::printf("watch %llu write serial %llu id %d addr 0x%llx len %d size %d burst %d mask 0x%016llx data %s\n",
+                  static_cast<unsigned long long>(cycle), static_cast<unsigned long long>(next.serial), txn.id,
+                  static_cast<unsigned long long>(txn.addr), txn.len, txn.size, static_cast<int>(txn.burst),
+                  static_cast<unsigned long long>(write.mask), hex_bytes(next.data.data(), 0, kLineBytes - 1).c_str());
     hist.versions.push_back(next);
   }
 }
@@ -461,6 +478,9 @@ void RefModel::write_acked(WriteTxn& txn, uint64_t cycle) {
     if (found == lines_.end()) continue;
     for (Version& version : found->second.versions)
       if (version.writer == &txn) {
+        if (write.line == watched_line())
+          std::printf("watch %llu acked serial %llu\n", static_cast<unsigned long long>(cycle),
+                      static_cast<unsigned long long>(version.serial));
         version.acked_cycle = cycle;
         version.writer = nullptr;
       }
@@ -489,6 +509,11 @@ void RefModel::read_accepted(ReadTxn& txn, uint64_t cycle) {
         for (const Version& version : hist.versions)
           if (version.acked_cycle != kNever && version.acked_cycle <= cycle) group.base_serial = version.serial;
         ++hist.readers;
+        if (line == watched_line())
+          std::printf("watch %llu read id %d addr 0x%llx len %d size %d burst %d base serial %llu\n",
+                      static_cast<unsigned long long>(cycle), txn.id, static_cast<unsigned long long>(txn.addr),
+                      txn.len, txn.size, static_cast<int>(txn.burst),
+                      static_cast<unsigned long long>(group.base_serial));
       }
       txn.groups.push_back(group);
     }
@@ -534,19 +559,26 @@ std::string RefModel::check_read_beat(ReadTxn& txn, int beat, const uint8_t* rda
   }
 
   const uint64_t bus_base = lanes.addr & ~static_cast<uint64_t>(build_.data_bytes - 1);
+  // Keep the versions whose verdict matches the beat
+  const bool poisoned = resp == kSlvErr && ruser == 1;
+  const bool okay = resp == kOkay && ruser == 0;
   std::vector<LineOutcome> kept;
-  for (const LineOutcome& option : group.options) {
-    bool match;
-    if (option.poison) {
-      match = resp == kSlvErr && ruser == 1;
-    } else {
-      match = (resp == kOkay) && ruser == 0;
-      for (int lane = lanes.first_lane; match && lane <= lanes.last_lane; ++lane) {
-        const int offset = (bus_base + lane) % kLineBytes;
-        if (((option.known >> offset) & 1) && option.data[offset] != rdata[lane]) match = false;
+  for (const LineOutcome& option : group.options)
+    if (option.poison ? poisoned : okay) kept.push_back(option);
+
+  // Each byte of a clean beat must come from one of those versions. A read that
+  // meets an unacknowledged write may hold some of its bytes and not others.
+  if (okay && !kept.empty()) {
+    for (int lane = lanes.first_lane; lane <= lanes.last_lane; ++lane) {
+      const int offset = (bus_base + lane) % kLineBytes;
+      bool byte_ok = false;
+      for (const LineOutcome& option : kept)
+        if (!((option.known >> offset) & 1) || option.data[offset] == rdata[lane]) byte_ok = true;
+      if (!byte_ok) {
+        kept.clear();
+        break;
       }
     }
-    if (match) kept.push_back(option);
   }
   if (kept.empty()) {
     const LineOutcome& want = group.options.back();

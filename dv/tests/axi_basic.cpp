@@ -149,3 +149,40 @@ TB_TEST(backpressure) {
   tb.progress("backpressure: %llu writes, %llu reads", static_cast<unsigned long long>(tb.axi.writes_done),
               static_cast<unsigned long long>(tb.axi.reads_done));
 }
+
+// Beats of a FIXED write to one byte are combined, so a read that meets the write sees the old or the last value
+TB_TEST(fixed_write_combine) {
+  if (!tb.start()) return;
+  no_backpressure(tb);
+  const uint64_t base_line = 0x1c0000;
+  for (int trial = 0; trial < 32 && !tb.stop_requested(); ++trial) {
+    const uint64_t line = base_line + static_cast<uint64_t>(trial) * 3;
+    tb.axi.write_line(0, line, tb::random_line(tb.rng));
+    tb.drain();
+    tb.wait_idle_status();
+
+    // A partial write makes the line wait for its RMW read, and a read waits on the entry
+    for (auto& model : tb.ddr) model->set_read_latency(trial % 2 ? 24 : 8, 2);
+    tb.axi.write_bytes(4, line * 64 + 62, {static_cast<uint8_t>(tb.rng())});
+    read_line(tb, 1, line);
+    tb.run(static_cast<uint64_t>(trial % 16));
+
+    // Sixteen beats to one byte, each with its own value, every beat strobed
+    const int size = trial % 3;
+    const uint64_t addr = line * 64 + ((tb.rng() % 48) & ~((1ull << size) - 1)) + (trial % 2 ? (1ull << size) - 1 : 0);
+    std::vector<std::vector<uint8_t>> data(16, std::vector<uint8_t>(tb.build.data_bytes));
+    std::vector<uint64_t> strobes(16, ~0ull);
+    for (auto& beat : data)
+      for (auto& byte : beat) byte = static_cast<uint8_t>(tb.rng());
+    tb.axi.write(5, addr, 15, size, qz::Burst::Fixed, data, strobes);
+    for (int i = 0; i < 8; ++i) {
+      read_line(tb, 1 + i % 4, line);
+      tb.run(2);
+    }
+    tb.drain();
+    read_line(tb, 6, line);
+    tb.drain();
+  }
+  for (auto& model : tb.ddr) model->set_read_latency(8, 2);
+  tb.progress("fixed_write_combine: 32 trials done");
+}

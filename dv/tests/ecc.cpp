@@ -239,3 +239,40 @@ TB_TEST(ecc_case_b) {
     tb.progress("ecc_case_b: trial %d done", trial);
   }
 }
+
+// Reads that need a retry finish within one refresh interval on an otherwise idle controller
+TB_TEST(ecc_retry_latency) {
+  if (!tb.start()) return;
+  no_backpressure(tb);
+  const uint64_t bound = tb::reg::kRefiReset;
+  std::vector<uint64_t> lines;
+  for (int s = 0; s < tb.build.num_subch; ++s)
+    for (int r = 0; r < tb.build.num_ranks; ++r)
+      for (int i = 0; i < 2; ++i) lines.push_back(line_at(tb, s, r, 2 * i, i, 0x900 + i, 4 + i));
+  for (uint64_t line : lines) tb.axi.write_line(0, line, tb::random_line(tb.rng));
+  settle(tb);
+
+  // A transient double-bit error retries clean, a stored one retries into poison
+  uint64_t worst = 0;
+  for (size_t i = 0; i < lines.size() && !tb.stop_requested(); ++i) {
+    const int device = static_cast<int>(tb.rng() % 5);
+    const int beat = static_cast<int>(tb.rng() % 16);
+    if (i % 2) {
+      tb.flip_stored(lines[i], device, beat, 0x24);
+    } else {
+      tb.transient(lines[i], device, beat, 0x81);
+    }
+    const uint64_t started = tb.cycle;
+    read_line(tb, 1, lines[i]);
+    tb.drain();
+    const uint64_t took = tb.cycle - started;
+    worst = std::max(worst, took);
+    const qz::DramAddr dram = qz::map_line(tb.build, lines[i], tb.ref.bg_hash());
+    tb.progress("retried read of subchannel %d rank %d took %llu cycles", dram.subch, dram.rank,
+                static_cast<unsigned long long>(took));
+    tb.check(took <= bound, "retried read of line 0x%llx (subchannel %d rank %d) took %llu cycles, bound %llu",
+             static_cast<unsigned long long>(lines[i]), dram.subch, dram.rank, static_cast<unsigned long long>(took),
+             static_cast<unsigned long long>(bound));
+  }
+  tb.progress("ecc_retry_latency: worst %llu cycles", static_cast<unsigned long long>(worst));
+}
