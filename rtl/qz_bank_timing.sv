@@ -23,6 +23,10 @@ module qz_bank_timing
     output logic        [NUM_BANK_IDX-1:0]                   o_can_pre,
     output logic        [NUM_BANK_IDX-1:0]                   o_can_rd,
     output logic        [NUM_BANK_IDX-1:0]                   o_can_wr,
+    output logic        [NUM_BANK_IDX-1:0]                   o_next_act,
+    output logic        [NUM_BANK_IDX-1:0]                   o_next_pre,
+    output logic        [NUM_BANK_IDX-1:0]                   o_next_rd,
+    output logic        [NUM_BANK_IDX-1:0]                   o_next_wr,
     output logic        [NUM_BANK_IDX-1:0]                   o_ap_rd_ok,
     output logic        [NUM_BANK_IDX-1:0]                   o_ap_wr_ok,
     output logic        [   NUM_RANKS-1:0]                   o_can_preab,
@@ -42,17 +46,23 @@ module qz_bank_timing
   typedef logic [TIMING_W-1:0] wait_t;
   typedef logic [ACT_WAIT_W-1:0] act_wait_t;
 
-  function automatic wait_t next_wait(input wait_t current, input logic load, input wait_t value);
-    wait_t down;
+  function automatic act_wait_t next_wait(input act_wait_t current, input logic load,
+                                          input act_wait_t value);
+    act_wait_t down;
     down = (current == '0) ? '0 : current - 1'b1;
     return (load && (value > down)) ? value : down;
   endfunction
 
-  function automatic act_wait_t next_act_wait(input act_wait_t current, input logic load,
-                                              input act_wait_t value);
-    act_wait_t down;
-    down = (current == '0) ? '0 : current - 1'b1;
-    return (load && (value > down)) ? value : down;
+  // Zero in this cycle, from last cycle's count and last cycle's load
+  function automatic logic idle_now(input act_wait_t previous, input logic load,
+                                    input act_wait_t value);
+    return (previous <= act_wait_t'(1)) && !(load && (value != '0));
+  endfunction
+
+  // At most one in this cycle, so zero in the next one
+  function automatic logic idle_next(input act_wait_t previous, input logic load,
+                                     input act_wait_t value);
+    return (previous <= act_wait_t'(2)) && !(load && (value > act_wait_t'(1)));
   endfunction
 
   function automatic wait_t minus_one(input wait_t value);
@@ -87,6 +97,24 @@ module qz_bank_timing
     timing_m1_r.cksre    <= minus_one(i_timing.cksre);
   end
 
+  // Register the commands of this cycle
+  // The counters take a command one cycle after its issue, so that the long
+  // issue path ends in these registers. Eligibility adds the registered
+  // command back in, and the counters load one less.
+  row_issue_t row_prev_r;
+  col_issue_t col_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_prev_r     <= '0;
+      row_prev_r.cmd <= ROW_NOP;
+      col_prev_r     <= '0;
+    end else begin
+      row_prev_r <= i_row_issue;
+      col_prev_r <= i_col_issue;
+    end
+  end
+
   // Rank counters
   logic [NUM_RANKS-1:0] rank_ready;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] rank_act_ok;
@@ -95,25 +123,35 @@ module qz_bank_timing
   logic [NUM_RANKS-1:0] rank_refab_ok;
   logic [NUM_RANKS-1:0] rank_refsb_ok;
   logic [NUM_RANKS-1:0] rank_sre_ok;
+  logic [NUM_RANKS-1:0] rank_ready_next;
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] rank_act_next;
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] rank_rd_next;
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] rank_wr_next;
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
     qz_rank_timing #(
         .RANK(RANK_W'(r))
     ) u_rank_timing (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_timing_m1(timing_m1_r),
-        .i_row_issue(i_row_issue),
-        .i_col_issue(i_col_issue),
-        .i_sr_load  (i_sr_load),
-        .o_ready    (rank_ready[r]),
-        .o_act_ok   (rank_act_ok[r]),
-        .o_rd_ok    (rank_rd_ok[r]),
-        .o_wr_ok    (rank_wr_ok[r]),
-        .o_refab_ok (rank_refab_ok[r]),
-        .o_refsb_ok (rank_refsb_ok[r]),
-        .o_sre_ok   (rank_sre_ok[r]),
-        .o_srx_ok   (o_can_srx[r])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_timing_m1 (timing_m1_r),
+        .i_row_issue (i_row_issue),
+        .i_col_issue (i_col_issue),
+        .i_row_prev  (row_prev_r),
+        .i_col_prev  (col_prev_r),
+        .i_sr_load   (i_sr_load),
+        .o_ready     (rank_ready[r]),
+        .o_act_ok    (rank_act_ok[r]),
+        .o_rd_ok     (rank_rd_ok[r]),
+        .o_wr_ok     (rank_wr_ok[r]),
+        .o_refab_ok  (rank_refab_ok[r]),
+        .o_refsb_ok  (rank_refsb_ok[r]),
+        .o_sre_ok    (rank_sre_ok[r]),
+        .o_srx_ok    (o_can_srx[r]),
+        .o_ready_next(rank_ready_next[r]),
+        .o_act_next  (rank_act_next[r]),
+        .o_rd_next   (rank_rd_next[r]),
+        .o_wr_next   (rank_wr_next[r])
     );
   end
 
@@ -131,22 +169,22 @@ module qz_bank_timing
     logic open_nxt;
     row_t row_r;
     row_t row_nxt;
+    logic close_pre_r;
     act_wait_t act_wait_r;
-    act_wait_t act_wait_nxt;
+    act_wait_t act_wait;
     wait_t ras_wait_r;
-    wait_t ras_wait_nxt;
+    act_wait_t ras_wait;
     wait_t cas_pre_wait_r;
-    wait_t cas_pre_wait_nxt;
+    act_wait_t cas_pre_wait;
     wait_t col_wait_r;
-    wait_t col_wait_nxt;
+    wait_t col_wait;
 
-    // Decode the commands that reach this bank
+    // Decode the commands of this cycle
     logic row_rank;
     logic act_here;
     logic pre_here;
-    logic refsb_here;
     logic col_here;
-    logic rd_here;
+    logic close_pre;
 
     assign row_rank = (i_row_issue.rank == RANK_FIELD);
     assign act_here = row_rank && (i_row_issue.cmd == ROW_ACT) && (i_row_issue.bg == BG_FIELD) &&
@@ -154,78 +192,97 @@ module qz_bank_timing
     assign pre_here = row_rank && (((i_row_issue.cmd == ROW_PRE) && (i_row_issue.bg == BG_FIELD) &&
         (i_row_issue.bank == BANK_FIELD)) || ((i_row_issue.cmd == ROW_PRESB) &&
         (i_row_issue.bank == BANK_FIELD)) || (i_row_issue.cmd == ROW_PREAB));
-    assign refsb_here = row_rank && (i_row_issue.cmd == ROW_REFSB) &&
-        (i_row_issue.bank == BANK_FIELD);
     assign col_here = i_col_issue.valid && (i_col_issue.rank == RANK_FIELD) &&
         (i_col_issue.bg == BG_FIELD) && (i_col_issue.bank == BANK_FIELD);
-    assign rd_here = col_here && (i_col_issue.cmd == COL_RD);
+    assign close_pre = pre_here && open_r[b];
 
-    // Place the implicit precharge of an auto-precharge
-    wait_t ap_delay;
-    act_wait_t ap_reopen;
-    act_wait_t ap_sum;
-
-    assign ap_delay = rd_here ? ((i_timing.rtp > ras_wait_r) ? i_timing.rtp : ras_wait_r) :
-        i_timing.wr;
-    assign ap_sum = {1'b0, ap_delay} + {1'b0, i_timing.rp};
-    assign ap_reopen = (ap_sum == '0) ? '0 : ap_sum - 1'b1;
-
-    // Update the bank
+    // Update the open row at once
     always_comb begin
-      logic close_pre;
-      logic close_ap;
-      act_wait_t act_load;
-      wait_t cas_load;
-      close_pre = pre_here && open_r[b];
-      close_ap  = col_here && i_col_issue.ap;
-
-      open_nxt  = open_r[b];
-      row_nxt   = row_r;
+      open_nxt = open_r[b];
+      row_nxt  = row_r;
       if (act_here) begin
         open_nxt = 1'b1;
         row_nxt  = i_row_issue.row;
-      end else if (close_pre || close_ap) begin
+      end else if (close_pre || (col_here && i_col_issue.ap)) begin
         open_nxt = 1'b0;
       end
+    end
 
-      act_load = '0;
-      if (act_here) begin
-        act_load = {1'b0, timing_m1_r.rc};
-      end else if (close_pre) begin
-        act_load = {1'b0, timing_m1_r.rp};
-      end else if (refsb_here) begin
-        act_load = {1'b0, timing_m1_r.rfcsb};
+    // Decode last cycle's commands
+    logic act_prev;
+    logic refsb_prev;
+    logic col_prev;
+    logic rd_prev;
+    logic ap_prev;
+
+    assign act_prev = (row_prev_r.rank == RANK_FIELD) && (row_prev_r.cmd == ROW_ACT) &&
+        (row_prev_r.bg == BG_FIELD) && (row_prev_r.bank == BANK_FIELD);
+    assign refsb_prev = (row_prev_r.rank == RANK_FIELD) && (row_prev_r.cmd == ROW_REFSB) &&
+        (row_prev_r.bank == BANK_FIELD);
+    assign col_prev = col_prev_r.valid && (col_prev_r.rank == RANK_FIELD) &&
+        (col_prev_r.bg == BG_FIELD) && (col_prev_r.bank == BANK_FIELD);
+    assign rd_prev = col_prev && (col_prev_r.cmd == COL_RD);
+    assign ap_prev = col_prev && col_prev_r.ap;
+
+    // Place the implicit precharge of last cycle's auto-precharge
+    // The tRAS count of last cycle is in its register, since no ACT can reach
+    // a bank in the cycle of its column command.
+    act_wait_t ap_delay;
+    act_wait_t ap_sum;
+    act_wait_t ap_reopen;
+
+    assign ap_delay = rd_prev ? ((i_timing.rtp > ras_wait_r) ?
+        act_wait_t'(i_timing.rtp) : act_wait_t'(ras_wait_r)) : act_wait_t'(i_timing.wr);
+    assign ap_sum = ap_delay + act_wait_t'(i_timing.rp);
+    assign ap_reopen = (ap_sum == '0) ? '0 : ap_sum - 1'b1;
+
+    // Apply last cycle's commands to this cycle's counts
+    logic act_loaded;
+    act_wait_t act_load;
+    act_wait_t cas_load;
+
+    always_comb begin
+      act_loaded = act_prev || close_pre_r || refsb_prev || ap_prev;
+      act_load   = '0;
+      if (act_prev) begin
+        act_load = act_wait_t'(timing_m1_r.rc);
+      end else if (close_pre_r) begin
+        act_load = act_wait_t'(timing_m1_r.rp);
+      end else if (refsb_prev) begin
+        act_load = act_wait_t'(timing_m1_r.rfcsb);
       end
-      if (close_ap) begin
+      if (ap_prev) begin
         act_load = ap_reopen;
       end
-      act_wait_nxt =
-          next_act_wait(act_wait_r, act_here || close_pre || refsb_here || close_ap, act_load);
+      act_wait = next_wait(act_wait_r, act_loaded, act_load);
 
-      ras_wait_nxt = next_wait(ras_wait_r, act_here, timing_m1_r.ras);
-      col_wait_nxt = next_wait(col_wait_r, act_here, timing_m1_r.rcd);
+      ras_wait = next_wait(act_wait_t'(ras_wait_r), act_prev, act_wait_t'(timing_m1_r.ras));
+      col_wait =
+          wait_t'(next_wait(act_wait_t'(col_wait_r), act_prev, act_wait_t'(timing_m1_r.rcd)));
 
       // Hold explicit precharges off until the implicit one has passed
-      cas_load = rd_here ? timing_m1_r.rtp : timing_m1_r.wr;
-      if (close_ap) begin
+      cas_load = rd_prev ? act_wait_t'(timing_m1_r.rtp) : act_wait_t'(timing_m1_r.wr);
+      if (ap_prev) begin
         cas_load = ap_delay;
       end
-      cas_pre_wait_nxt = next_wait(cas_pre_wait_r, col_here, cas_load);
+      cas_pre_wait = next_wait(act_wait_t'(cas_pre_wait_r), col_prev, cas_load);
     end
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         open_r[b]      <= 1'b0;
+        close_pre_r    <= 1'b0;
         act_wait_r     <= '0;
         ras_wait_r     <= '0;
         cas_pre_wait_r <= '0;
         col_wait_r     <= '0;
       end else begin
         open_r[b]      <= open_nxt;
-        act_wait_r     <= act_wait_nxt;
-        ras_wait_r     <= ras_wait_nxt;
-        cas_pre_wait_r <= cas_pre_wait_nxt;
-        col_wait_r     <= col_wait_nxt;
+        close_pre_r    <= close_pre;
+        act_wait_r     <= act_wait;
+        ras_wait_r     <= wait_t'(ras_wait);
+        cas_pre_wait_r <= wait_t'(cas_pre_wait);
+        col_wait_r     <= col_wait;
       end
     end
 
@@ -234,22 +291,51 @@ module qz_bank_timing
       row_r <= row_nxt;
     end
 
-    // Eligibility of this bank
-    assign act_idle[b] = (act_wait_r == '0);
-    assign pre_idle[b] = (ras_wait_r == '0) && (cas_pre_wait_r == '0);
+    // Eligibility of this bank in this cycle
+    logic col_idle;
+
+    assign act_idle[b] = idle_now(act_wait_r, act_loaded, act_load);
+    assign pre_idle[b] = idle_now(
+        act_wait_t'(ras_wait_r), act_prev, act_wait_t'(timing_m1_r.ras)
+    ) && idle_now(
+        act_wait_t'(cas_pre_wait_r), col_prev, cas_load
+    );
+    assign col_idle = idle_now(act_wait_t'(col_wait_r), act_prev, act_wait_t'(timing_m1_r.rcd));
 
     assign o_bank_state[b].open = open_r[b];
     assign o_bank_state[b].row = row_r;
     assign o_can_act[b] = rank_act_ok[BANK_RANK][BG_FIELD] && !open_r[b] && act_idle[b] &&
         !i_reserve[b];
     assign o_can_pre[b] = rank_ready[BANK_RANK] && open_r[b] && pre_idle[b];
-    assign o_can_rd[b] = rank_rd_ok[BANK_RANK][BG_FIELD] && open_r[b] && (col_wait_r == '0);
-    assign o_can_wr[b] = rank_wr_ok[BANK_RANK][BG_FIELD] && open_r[b] && (col_wait_r == '0);
+    assign o_can_rd[b] = rank_rd_ok[BANK_RANK][BG_FIELD] && open_r[b] && col_idle;
+    assign o_can_wr[b] = rank_wr_ok[BANK_RANK][BG_FIELD] && open_r[b] && col_idle;
+
+    // Eligibility in the next cycle, before this cycle's commands
+    logic act_idle_next;
+    logic pre_idle_next;
+    logic col_idle_next;
+
+    assign act_idle_next = idle_next(act_wait_r, act_loaded, act_load);
+    assign pre_idle_next = idle_next(
+        act_wait_t'(ras_wait_r), act_prev, act_wait_t'(timing_m1_r.ras)
+    ) && idle_next(
+        act_wait_t'(cas_pre_wait_r), col_prev, cas_load
+    );
+    assign col_idle_next = idle_next(
+        act_wait_t'(col_wait_r), act_prev, act_wait_t'(timing_m1_r.rcd)
+    );
+
+    assign o_next_act[b] = rank_act_next[BANK_RANK][BG_FIELD] && !open_r[b] && act_idle_next &&
+        !i_reserve[b];
+    assign o_next_pre[b] = rank_ready_next[BANK_RANK] && open_r[b] && pre_idle_next;
+    assign o_next_rd[b] = rank_rd_next[BANK_RANK][BG_FIELD] && open_r[b] && col_idle_next;
+    assign o_next_wr[b] = rank_wr_next[BANK_RANK][BG_FIELD] && open_r[b] && col_idle_next;
 
     // The implicit precharge must also meet every earlier column command
-    assign o_ap_rd_ok[b] = (cas_pre_wait_r <= ((i_timing.rtp > ras_wait_r) ?
-        i_timing.rtp : ras_wait_r));
-    assign o_ap_wr_ok[b] = (cas_pre_wait_r <= i_timing.wr) && (ras_wait_r <= i_timing.wr);
+    assign o_ap_rd_ok[b] = (cas_pre_wait <= ((act_wait_t'(i_timing.rtp) > ras_wait) ?
+        act_wait_t'(i_timing.rtp) : ras_wait));
+    assign o_ap_wr_ok[b] = (cas_pre_wait <= act_wait_t'(i_timing.wr)) &&
+        (ras_wait <= act_wait_t'(i_timing.wr));
   end
 
   // Banks of an absent rank
@@ -259,6 +345,10 @@ module qz_bank_timing
     assign o_can_pre[b] = 1'b0;
     assign o_can_rd[b] = 1'b0;
     assign o_can_wr[b] = 1'b0;
+    assign o_next_act[b] = 1'b0;
+    assign o_next_pre[b] = 1'b0;
+    assign o_next_rd[b] = 1'b0;
+    assign o_next_wr[b] = 1'b0;
     assign o_ap_rd_ok[b] = 1'b0;
     assign o_ap_wr_ok[b] = 1'b0;
   end
@@ -367,6 +457,32 @@ module qz_bank_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_col_issue.valid && (row_is_act || row_is_pre) |-> (row_bank != col_bank))
   else $error("row and column command to one bank in one cycle");
+
+  // Without a command, this cycle's look-ahead is the next cycle's eligibility
+  logic quiet_r;
+  logic [NUM_BANK_IDX-1:0] next_act_r;
+  logic [NUM_BANK_IDX-1:0] next_pre_r;
+  logic [NUM_BANK_IDX-1:0] next_rd_r;
+  logic [NUM_BANK_IDX-1:0] next_wr_r;
+  logic [NUM_BANK_IDX-1:0] reserve_r;
+  logic [NUM_BANK_IDX-1:0] reserve_either;
+
+  always_ff @(posedge i_clk) begin
+    quiet_r <= i_rst_n && (i_row_issue.cmd == ROW_NOP) && !i_col_issue.valid && !i_sr_load;
+    next_act_r <= o_next_act;
+    next_pre_r <= o_next_pre;
+    next_rd_r <= o_next_rd;
+    next_wr_r <= o_next_wr;
+    reserve_r <= i_reserve;
+  end
+
+  assign reserve_either = i_reserve | reserve_r;
+
+  a_look_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiet_r |-> (o_can_pre == next_pre_r) && (o_can_rd == next_rd_r) &&
+      (o_can_wr == next_wr_r) && ((o_can_act | reserve_either) == (next_act_r | reserve_either)))
+  else $error("look-ahead differs from the eligibility that followed");
 
   a_rank_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

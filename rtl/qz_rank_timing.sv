@@ -12,6 +12,8 @@ module qz_rank_timing
     input  timing_t                 i_timing_m1,
     input  row_issue_t              i_row_issue,
     input  col_issue_t              i_col_issue,
+    input  row_issue_t              i_row_prev,
+    input  col_issue_t              i_col_prev,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    i_sr_load,
     output logic                    o_ready,
@@ -21,7 +23,11 @@ module qz_rank_timing
     output logic                    o_refab_ok,
     output logic                    o_refsb_ok,
     output logic                    o_sre_ok,
-    output logic                    o_srx_ok
+    output logic                    o_srx_ok,
+    output logic                    o_ready_next,
+    output logic       [NUM_BG-1:0] o_act_next,
+    output logic       [NUM_BG-1:0] o_rd_next,
+    output logic       [NUM_BG-1:0] o_wr_next
 );
 
   localparam int FAW_DEPTH = 4;
@@ -34,107 +40,130 @@ module qz_rank_timing
     return (load && (value > down)) ? value : down;
   endfunction
 
+  // Zero in this cycle, from last cycle's count and last cycle's load
+  function automatic logic idle_now(input wait_t previous, input logic load, input wait_t value);
+    return (previous <= wait_t'(1)) && !(load && (value != '0));
+  endfunction
+
+  // At most one in this cycle, so zero in the next one
+  function automatic logic idle_next(input wait_t previous, input logic load, input wait_t value);
+    return (previous <= wait_t'(2)) && !(load && (value > wait_t'(1)));
+  endfunction
+
+  // Every counter register holds last cycle's count. The command of last
+  // cycle is applied on top of it combinationally, which keeps the issue path
+  // of this cycle off the counter loads.
   wait_t [NUM_BG-1:0] act_wait_r;
-  wait_t [NUM_BG-1:0] act_wait_nxt;
+  wait_t [NUM_BG-1:0] act_wait;
   wait_t [NUM_BG-1:0] rd_wait_r;
-  wait_t [NUM_BG-1:0] rd_wait_nxt;
+  wait_t [NUM_BG-1:0] rd_wait;
   wait_t [NUM_BG-1:0] wr_wait_r;
-  wait_t [NUM_BG-1:0] wr_wait_nxt;
+  wait_t [NUM_BG-1:0] wr_wait;
   wait_t [FAW_DEPTH-1:0] faw_r;
-  wait_t [FAW_DEPTH-1:0] faw_nxt;
+  wait_t [FAW_DEPTH-1:0] faw;
   wait_t rfc_wait_r;
-  wait_t rfc_wait_nxt;
+  wait_t rfc_wait;
   wait_t refsb_wait_r;
-  wait_t refsb_wait_nxt;
+  wait_t refsb_wait;
   wait_t xs_wait_r;
-  wait_t xs_wait_nxt;
+  wait_t xs_wait;
   wait_t cksre_wait_r;
+  wait_t cksre_wait;
   wait_t cksre_wait_nxt;
   logic in_sr_r;
   logic in_sr_nxt;
 
-  // Decode the commands of this cycle
-  logic row_here;
-  logic act_here;
-  logic col_here;
-  logic col_other;
-  logic rd_here;
-  logic wr_here;
-  logic rd_other;
-  logic wr_other;
+  // Decode last cycle's commands
+  logic row_prev_here;
+  logic act_prev;
+  logic refab_prev;
+  logic refsb_prev;
+  logic srx_prev;
+  logic sre_prev;
+  logic col_prev_here;
+  logic col_prev_other;
+  logic rd_prev_here;
+  logic wr_prev_here;
+  logic rd_prev_other;
+  logic wr_prev_other;
 
-  assign row_here  = (i_row_issue.rank == RANK);
-  assign act_here  = row_here && (i_row_issue.cmd == ROW_ACT);
-  assign col_here  = i_col_issue.valid && (i_col_issue.rank == RANK);
-  assign col_other = i_col_issue.valid && (i_col_issue.rank != RANK);
-  assign rd_here   = col_here && (i_col_issue.cmd == COL_RD);
-  assign wr_here   = col_here && (i_col_issue.cmd == COL_WR);
-  assign rd_other  = col_other && (i_col_issue.cmd == COL_RD);
-  assign wr_other  = col_other && (i_col_issue.cmd == COL_WR);
+  assign row_prev_here  = (i_row_prev.rank == RANK);
+  assign act_prev       = row_prev_here && (i_row_prev.cmd == ROW_ACT);
+  assign refab_prev     = row_prev_here && (i_row_prev.cmd == ROW_REFAB);
+  assign refsb_prev     = row_prev_here && (i_row_prev.cmd == ROW_REFSB);
+  assign srx_prev       = row_prev_here && (i_row_prev.cmd == ROW_SRX);
+  assign sre_prev       = row_prev_here && (i_row_prev.cmd == ROW_SRE);
+  assign col_prev_here  = i_col_prev.valid && (i_col_prev.rank == RANK);
+  assign col_prev_other = i_col_prev.valid && (i_col_prev.rank != RANK);
+  assign rd_prev_here   = col_prev_here && (i_col_prev.cmd == COL_RD);
+  assign wr_prev_here   = col_prev_here && (i_col_prev.cmd == COL_WR);
+  assign rd_prev_other  = col_prev_other && (i_col_prev.cmd == COL_RD);
+  assign wr_prev_other  = col_prev_other && (i_col_prev.cmd == COL_WR);
 
-  // Update bank-group counters
+  // Apply last cycle's commands to the bank-group counters
+  wait_t [NUM_BG-1:0] act_load;
+  wait_t [NUM_BG-1:0] rd_load;
+  wait_t [NUM_BG-1:0] wr_load;
+
   always_comb begin
     for (int g = 0; g < NUM_BG; g++) begin
-      logic  same_bg_act;
-      logic  same_bg_col;
-      wait_t act_load;
-      wait_t rd_load;
-      wait_t wr_load;
-      same_bg_act = (i_row_issue.bg == BG_W'(g));
-      same_bg_col = (i_col_issue.bg == BG_W'(g));
-      act_load = same_bg_act ? i_timing_m1.rrd_l : i_timing_m1.rrd_s;
-      act_wait_nxt[g] = next_wait(act_wait_r[g], act_here, act_load);
+      logic same_bg_act;
+      logic same_bg_col;
+      same_bg_act = (i_row_prev.bg == BG_W'(g));
+      same_bg_col = (i_col_prev.bg == BG_W'(g));
+      act_load[g] = same_bg_act ? i_timing_m1.rrd_l : i_timing_m1.rrd_s;
+      act_wait[g] = next_wait(act_wait_r[g], act_prev, act_load[g]);
 
       // Reads wait on reads and writes of this rank and on other-rank traffic
-      rd_load = '0;
-      if (rd_here) begin
-        rd_load = same_bg_col ? i_timing_m1.ccd_l : i_timing_m1.ccd_s;
-      end else if (wr_here) begin
-        rd_load = same_bg_col ? i_timing_m1.wtr_l : i_timing_m1.wtr_s;
-      end else if (rd_other || wr_other) begin
-        rd_load = i_timing_m1.rtrs;
+      rd_load[g]  = '0;
+      if (rd_prev_here) begin
+        rd_load[g] = same_bg_col ? i_timing_m1.ccd_l : i_timing_m1.ccd_s;
+      end else if (wr_prev_here) begin
+        rd_load[g] = same_bg_col ? i_timing_m1.wtr_l : i_timing_m1.wtr_s;
+      end else if (rd_prev_other || wr_prev_other) begin
+        rd_load[g] = i_timing_m1.rtrs;
       end
-      rd_wait_nxt[g] = next_wait(rd_wait_r[g], i_col_issue.valid, rd_load);
+      rd_wait[g] = next_wait(rd_wait_r[g], i_col_prev.valid, rd_load[g]);
 
       // Writes wait on reads of any rank and on writes
-      wr_load = '0;
-      if (wr_here) begin
-        wr_load = same_bg_col ? i_timing_m1.ccd_l_wr : i_timing_m1.ccd_s;
-      end else if (wr_other) begin
-        wr_load = i_timing_m1.rtrs;
-      end else if (rd_here || rd_other) begin
-        wr_load = i_timing_m1.rtw;
+      wr_load[g] = '0;
+      if (wr_prev_here) begin
+        wr_load[g] = same_bg_col ? i_timing_m1.ccd_l_wr : i_timing_m1.ccd_s;
+      end else if (wr_prev_other) begin
+        wr_load[g] = i_timing_m1.rtrs;
+      end else if (rd_prev_here || rd_prev_other) begin
+        wr_load[g] = i_timing_m1.rtw;
       end
-      wr_wait_nxt[g] = next_wait(wr_wait_r[g], i_col_issue.valid, wr_load);
+      wr_wait[g] = next_wait(wr_wait_r[g], i_col_prev.valid, wr_load[g]);
     end
   end
 
   // Shift the four-activate window
   always_comb begin
     for (int k = 0; k < FAW_DEPTH; k++) begin
-      faw_nxt[k] = next_wait(faw_r[k], 1'b0, '0);
+      faw[k] = next_wait(faw_r[k], 1'b0, '0);
     end
-    if (act_here) begin
-      faw_nxt[0] = i_timing_m1.faw;
+    if (act_prev) begin
+      faw[0] = i_timing_m1.faw;
       for (int k = 1; k < FAW_DEPTH; k++) begin
-        faw_nxt[k] = next_wait(faw_r[k-1], 1'b0, '0);
+        faw[k] = next_wait(faw_r[k-1], 1'b0, '0);
       end
     end
   end
 
-  // Update refresh and self-refresh counters
+  // Apply last cycle's commands to the refresh and self-refresh counters
   always_comb begin
-    rfc_wait_nxt =
-        next_wait(rfc_wait_r, row_here && (i_row_issue.cmd == ROW_REFAB), i_timing_m1.rfc);
-    refsb_wait_nxt =
-        next_wait(refsb_wait_r, row_here && (i_row_issue.cmd == ROW_REFSB), i_timing_m1.refsbrd);
-    xs_wait_nxt = next_wait(xs_wait_r, row_here && (i_row_issue.cmd == ROW_SRX), i_timing_m1.xs);
-    cksre_wait_nxt =
-        next_wait(cksre_wait_r, row_here && (i_row_issue.cmd == ROW_SRE), i_timing_m1.cksre);
+    rfc_wait = next_wait(rfc_wait_r, refab_prev, i_timing_m1.rfc);
+    refsb_wait = next_wait(refsb_wait_r, refsb_prev, i_timing_m1.refsbrd);
+    xs_wait = next_wait(xs_wait_r, srx_prev, i_timing_m1.xs);
+    cksre_wait = next_wait(cksre_wait_r, sre_prev, i_timing_m1.cksre);
+    cksre_wait_nxt = cksre_wait;
+
+    // Track self-refresh at once, as the bank table tracks open rows
     in_sr_nxt = in_sr_r;
-    if (row_here && (i_row_issue.cmd == ROW_SRE)) begin
+    if ((i_row_issue.rank == RANK) && (i_row_issue.cmd == ROW_SRE)) begin
       in_sr_nxt = 1'b1;
-    end else if (row_here && (i_row_issue.cmd == ROW_SRX)) begin
+    end else if ((i_row_issue.rank == RANK) && (i_row_issue.cmd == ROW_SRX)) begin
       in_sr_nxt = 1'b0;
     end
 
@@ -157,42 +186,83 @@ module qz_rank_timing
       cksre_wait_r <= '0;
       in_sr_r      <= 1'b0;
     end else begin
-      act_wait_r   <= act_wait_nxt;
-      rd_wait_r    <= rd_wait_nxt;
-      wr_wait_r    <= wr_wait_nxt;
-      faw_r        <= faw_nxt;
-      rfc_wait_r   <= rfc_wait_nxt;
-      refsb_wait_r <= refsb_wait_nxt;
-      xs_wait_r    <= xs_wait_nxt;
+      act_wait_r   <= act_wait;
+      rd_wait_r    <= rd_wait;
+      wr_wait_r    <= wr_wait;
+      faw_r        <= faw;
+      rfc_wait_r   <= rfc_wait;
+      refsb_wait_r <= refsb_wait;
+      xs_wait_r    <= xs_wait;
       cksre_wait_r <= cksre_wait_nxt;
       in_sr_r      <= in_sr_nxt;
     end
   end
 
-  // Rank readiness
+  // Rank readiness in this cycle
   logic act_rank_ok;
   logic refresh_idle;
+  logic faw_idle;
 
-  assign o_ready = !in_sr_r && (xs_wait_r == '0);
-  assign refresh_idle = (rfc_wait_r == '0) && (refsb_wait_r == '0);
-  assign act_rank_ok = o_ready && refresh_idle && (faw_r[FAW_DEPTH-1] == '0);
+  assign o_ready = !in_sr_r && idle_now(xs_wait_r, srx_prev, i_timing_m1.xs);
+  assign refresh_idle = idle_now(
+      rfc_wait_r, refab_prev, i_timing_m1.rfc
+  ) && idle_now(
+      refsb_wait_r, refsb_prev, i_timing_m1.refsbrd
+  );
+  assign faw_idle = act_prev ? (faw_r[FAW_DEPTH-2] <= wait_t'(1)) :
+      (faw_r[FAW_DEPTH-1] <= wait_t'(1));
+  assign act_rank_ok = o_ready && refresh_idle && faw_idle;
 
   always_comb begin
     for (int g = 0; g < NUM_BG; g++) begin
-      o_act_ok[g] = act_rank_ok && (act_wait_r[g] == '0);
-      o_rd_ok[g]  = o_ready && (rd_wait_r[g] == '0);
-      o_wr_ok[g]  = o_ready && (wr_wait_r[g] == '0);
+      o_act_ok[g] = act_rank_ok && idle_now(act_wait_r[g], act_prev, act_load[g]);
+      o_rd_ok[g]  = o_ready && idle_now(rd_wait_r[g], i_col_prev.valid, rd_load[g]);
+      o_wr_ok[g]  = o_ready && idle_now(wr_wait_r[g], i_col_prev.valid, wr_load[g]);
     end
   end
 
-  assign o_refab_ok = o_ready && (rfc_wait_r == '0);
+  assign o_refab_ok = o_ready && idle_now(rfc_wait_r, refab_prev, i_timing_m1.rfc);
   assign o_refsb_ok = o_ready && refresh_idle;
   assign o_sre_ok   = o_ready && refresh_idle;
-  assign o_srx_ok   = in_sr_r && (cksre_wait_r == '0);
+  assign o_srx_ok   = in_sr_r && idle_now(cksre_wait_r, sre_prev, i_timing_m1.cksre);
+
+  // Rank readiness in the next cycle, before this cycle's commands
+  logic act_rank_next;
+  logic refresh_idle_next;
+  logic faw_idle_next;
+
+  assign o_ready_next = !in_sr_r && idle_next(xs_wait_r, srx_prev, i_timing_m1.xs);
+  assign refresh_idle_next = idle_next(
+      rfc_wait_r, refab_prev, i_timing_m1.rfc
+  ) && idle_next(
+      refsb_wait_r, refsb_prev, i_timing_m1.refsbrd
+  );
+  assign faw_idle_next = act_prev ? (faw_r[FAW_DEPTH-2] <= wait_t'(2)) :
+      (faw_r[FAW_DEPTH-1] <= wait_t'(2));
+  assign act_rank_next = o_ready_next && refresh_idle_next && faw_idle_next;
+
+  always_comb begin
+    for (int g = 0; g < NUM_BG; g++) begin
+      o_act_next[g] = act_rank_next && idle_next(act_wait_r[g], act_prev, act_load[g]);
+      o_rd_next[g]  = o_ready_next && idle_next(rd_wait_r[g], i_col_prev.valid, rd_load[g]);
+      o_wr_next[g]  = o_ready_next && idle_next(wr_wait_r[g], i_col_prev.valid, wr_load[g]);
+    end
+  end
 
 `ifndef SYNTHESIS
+  logic row_here;
   logic row_cmd_here;
+  logic act_here;
+  logic col_here;
+  logic rd_here;
+  logic wr_here;
+
+  assign row_here = (i_row_issue.rank == RANK);
   assign row_cmd_here = row_here && (i_row_issue.cmd != ROW_NOP);
+  assign act_here = row_here && (i_row_issue.cmd == ROW_ACT);
+  assign col_here = i_col_issue.valid && (i_col_issue.rank == RANK);
+  assign rd_here = col_here && (i_col_issue.cmd == COL_RD);
+  assign wr_here = col_here && (i_col_issue.cmd == COL_WR);
 
   a_act_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) act_here |-> o_act_ok[i_row_issue.bg])
@@ -218,8 +288,29 @@ module qz_rank_timing
 
   a_xs_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (xs_wait_r != '0) |-> !row_cmd_here && !col_here)
+      (xs_wait != '0) |-> !row_cmd_here && !col_here)
   else $error("command to a rank inside its exit time");
+
+  // Without a command, this cycle's look-ahead is the next cycle's eligibility
+  logic quiet_r;
+  logic ready_next_r;
+  logic [NUM_BG-1:0] act_next_r;
+  logic [NUM_BG-1:0] rd_next_r;
+  logic [NUM_BG-1:0] wr_next_r;
+
+  always_ff @(posedge i_clk) begin
+    quiet_r <= i_rst_n && (i_row_issue.cmd == ROW_NOP) && !i_col_issue.valid && !i_sr_load;
+    ready_next_r <= o_ready_next;
+    act_next_r <= o_act_next;
+    rd_next_r <= o_rd_next;
+    wr_next_r <= o_wr_next;
+  end
+
+  a_look_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      quiet_r |-> (o_ready == ready_next_r) && (o_act_ok == act_next_r) &&
+      (o_rd_ok == rd_next_r) && (o_wr_ok == wr_next_r))
+  else $error("look-ahead differs from the eligibility that followed");
 `endif
 
 endmodule

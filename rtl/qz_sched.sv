@@ -142,7 +142,13 @@ module qz_sched
   assign o_running = serving && i_enable;
 
   // Bank and rank timing
+  // The queues pick from the look-ahead vectors, and the scheduler checks
+  // their picks one cycle later against the eligibility of that cycle.
   logic [NUM_BANK_IDX-1:0] reserve;
+  logic [NUM_BANK_IDX-1:0] can_act;
+  logic [NUM_BANK_IDX-1:0] can_pre;
+  logic [NUM_BANK_IDX-1:0] can_rd;
+  logic [NUM_BANK_IDX-1:0] can_wr;
   logic [NUM_BANK_IDX-1:0] ap_rd_ok;
   logic [NUM_BANK_IDX-1:0] ap_wr_ok;
   logic [NUM_RANKS-1:0] can_preab;
@@ -165,10 +171,14 @@ module qz_sched
       .i_sr_load   (sr_load),
       .i_reserve   (reserve),
       .o_bank_state(o_bank_state),
-      .o_can_act   (o_can_act),
-      .o_can_pre   (o_can_pre),
-      .o_can_rd    (o_can_rd),
-      .o_can_wr    (o_can_wr),
+      .o_can_act   (can_act),
+      .o_can_pre   (can_pre),
+      .o_can_rd    (can_rd),
+      .o_can_wr    (can_wr),
+      .o_next_act  (o_can_act),
+      .o_next_pre  (o_can_pre),
+      .o_next_rd   (o_can_rd),
+      .o_next_wr   (o_can_wr),
       .o_ap_rd_ok  (ap_rd_ok),
       .o_ap_wr_ok  (ap_wr_ok),
       .o_can_preab (can_preab),
@@ -324,10 +334,10 @@ module qz_sched
 
   // Column commands stay off reserved banks so a forced precharge can go
   assign rd_col_ok = serving && !write_mode_r && i_rd_col_cand.valid && i_rd_credit_ok &&
-      o_can_rd[rd_col_bank] && !reserve[rd_col_bank];
+      can_rd[rd_col_bank] && !reserve[rd_col_bank];
   assign rmw_col_ok = serving && i_rmw_col_cand.valid && i_rd_credit_ok &&
-      o_can_rd[rmw_col_bank] && !reserve[rmw_col_bank];
-  assign wr_col_ok = serving && write_mode_r && i_wr_col_cand.valid && o_can_wr[wr_col_bank] &&
+      can_rd[rmw_col_bank] && !reserve[rmw_col_bank];
+  assign wr_col_ok = serving && write_mode_r && i_wr_col_cand.valid && can_wr[wr_col_bank] &&
       !reserve[wr_col_bank];
 
   // Arbitrate the column slot
@@ -398,13 +408,13 @@ module qz_sched
 
   // Check row candidates
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic row_cand_ok(
-      input row_cand_t cand, input logic [NUM_BANK_IDX-1:0] can_act,
-      input logic [NUM_BANK_IDX-1:0] can_pre, input logic col_valid, input bank_idx_t col_target);
+  function automatic logic row_cand_ok(input row_cand_t cand, input logic [NUM_BANK_IDX-1:0] act_ok,
+                                       input logic [NUM_BANK_IDX-1:0] pre_ok, input logic col_valid,
+                                       input bank_idx_t col_target);
     bank_idx_t bank;
     bank = bank_of(cand.addr);
-    return cand.valid && (((cand.cmd == ROW_ACT) && can_act[bank]) ||
-                          ((cand.cmd == ROW_PRE) && can_pre[bank] &&
+    return cand.valid && (((cand.cmd == ROW_ACT) && act_ok[bank]) ||
+                          ((cand.cmd == ROW_PRE) && pre_ok[bank] &&
                            !(col_valid && (col_target == bank))));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -443,12 +453,12 @@ module qz_sched
   logic rd_row_ok;
   logic wq_row_ok;
 
-  assign host_can_pre = o_can_pre & ~fresh;
+  assign host_can_pre = can_pre & ~fresh;
   assign rd_row_ok = serving && (!write_mode_r || i_rd_row_cand.urgent) && row_cand_ok(
-      i_rd_row_cand, o_can_act, host_can_pre, o_col_issue.valid, col_bank
+      i_rd_row_cand, can_act, host_can_pre, o_col_issue.valid, col_bank
   );
   assign wq_row_ok = serving && row_cand_ok(
-      i_wq_row_cand, o_can_act, host_can_pre, o_col_issue.valid, col_bank
+      i_wq_row_cand, can_act, host_can_pre, o_col_issue.valid, col_bank
   );
 
   // Check refresh requests against this cycle's column command

@@ -10,11 +10,13 @@ module tb_sched;
 
   localparam int NUM_RANKS = 2;
   localparam int SLOTS = 16;
-  localparam int NUM_TESTS = 12;
+  localparam int NUM_TESTS = 13;
   localparam longint NEVER = -64'sd1000000000;
   localparam int DRAIN_LIMIT = 400000;
   localparam longint WATCHDOG_CYCLES = 64'd20000000;
   localparam longint PROGRESS_EVERY = 20000;
+  localparam int STREAM_WARMUP = 200;
+  localparam int STREAM_WINDOW = 2000;
 
   // Clock and reset
   logic clk;
@@ -132,6 +134,7 @@ module tb_sched;
     bit samebank;
     bit resume;
     bit one_index;
+    bit stream;
     int rd_rate;
     int wr_rate;
     int partial_rate;
@@ -148,6 +151,8 @@ module tb_sched;
   bit traffic_on;
   longint first_run_cycle;
   int hot_index;
+  int stream_next;
+  int stream_cas;
 
   task automatic fail(input string message);
     errors++;
@@ -203,6 +208,15 @@ module tb_sched;
     e.bg = rand_range(0, NUM_BG - 1);
     e.bank = test.one_index ? hot_index : rand_range(0, BANKS_PER_BG - 1);
     e.row = rows_pool[bank_index(e.rank, e.bg, e.bank)][rand_range(0, 2)];
+
+    // Stream reads over the bank groups of rank 0, one row per bank
+    if (test.stream) begin
+      e.rank = 0;
+      e.bg   = stream_next % NUM_BG;
+      e.bank = 0;
+      e.row  = rows_pool[bank_index(e.rank, e.bg, e.bank)][0];
+      stream_next++;
+    end
     e.col = rand_range(0, (1 << COL_W) - 1);
     e.born = cycle;
     e.partial = is_write && chance(test.partial_rate);
@@ -824,7 +838,7 @@ module tb_sched;
     rq_starved_nxt = starved;
     wq_occupancy_nxt = QUEUE_CNT_W'(wq_count);
     wq_aged_nxt = aged;
-    rd_credit_nxt = chance(85);
+    rd_credit_nxt = test.stream || chance(85);
   endtask
 
   // Register the stand-in outputs
@@ -875,6 +889,12 @@ module tb_sched;
         end
       end
 
+      // Count column commands in the stream window
+      if (first_run_cycle >= 0 && cycle >= first_run_cycle + STREAM_WARMUP &&
+          cycle < first_run_cycle + STREAM_WARMUP + STREAM_WINDOW && col_issue.valid) begin
+        stream_cas++;
+      end
+
       if (row_issue.cmd != ROW_NOP) check_row(row_issue, cycle);
       if (col_issue.valid) check_col(col_issue, row_issue, cycle, col_row, col_other_hit());
       check_debt(row_issue);
@@ -888,6 +908,34 @@ module tb_sched;
       end
     end
   end
+
+  // Reference timing set of the interface specification
+  task automatic reference_timing();
+    timing.rcd = 8'd5;
+    timing.rp = 8'd6;
+    timing.ras = 8'd11;
+    timing.rc = 8'd16;
+    timing.rtp = 8'd4;
+    timing.wr = 8'd18;
+    timing.rrd_s = 8'd2;
+    timing.rrd_l = 8'd2;
+    timing.faw = 8'd8;
+    timing.ccd_s = 8'd2;
+    timing.ccd_l = 8'd2;
+    timing.ccd_l_wr = 8'd8;
+    timing.wtr_s = 8'd8;
+    timing.wtr_l = 8'd11;
+    timing.rtw = 8'd3;
+    timing.rtrs = 8'd3;
+    timing.rfc = 8'd95;
+    timing.rfcsb = 8'd42;
+    timing.refsbrd = 8'd10;
+    timing.xp = 8'd3;
+    timing.xs = 8'd98;
+    timing.cksre = 8'd5;
+    timing.cpded = 8'd2;
+    timing.wl = 8'd5;
+  endtask
 
   // Random legal timing values
   function automatic logic [TIMING_W-1:0] rand_timing(input int style);
@@ -936,6 +984,7 @@ module tb_sched;
     timing.cksre = rand_timing(test.timing_style);
     timing.cpded = rand_timing(test.timing_style);
     timing.wl = TIMING_W'(rand_range(4, 12));
+    if (test.stream) reference_timing();
 
     // Leave room in each interval for a forced refresh of both ranks
     worst = int'(timing.ras) + int'(timing.rtp) + int'(timing.wr) + int'(timing.rp) +
@@ -948,6 +997,9 @@ module tb_sched;
                               int'(timing.rfcsb) + int'(timing.refsbrd) + 8) + 16;
     if (sb_worst > worst) worst = sb_worst;
     timing.refi = REFI_W'(2 * NUM_RANKS * worst + rand_range(20, 400));
+
+    // Keep refresh out of the stream window
+    if (test.stream) timing.refi = '1;
 
     cfg.wm_high = QUEUE_CNT_W'(rand_range(4, SLOTS));
     cfg.wm_low = QUEUE_CNT_W'(rand_range(0, int'(cfg.wm_high) - 1));
@@ -977,8 +1029,10 @@ module tb_sched;
       rq[s].valid = 1'b0;
       wq[s].valid = 1'b0;
     end
-    generated = 0;
-    completed = 0;
+    generated   = 0;
+    completed   = 0;
+    stream_next = 0;
+    stream_cas  = 0;
     chk_reset(test.resume);
     rd_col_nxt = '0;
     rd_row_nxt = '0;
@@ -1027,6 +1081,19 @@ module tb_sched;
     if (queued != 0) fail($sformatf("%0d requests never issued", queued));
     if (completed != generated) fail($sformatf("%0d of %0d requests done", completed, generated));
 
+    // A row-hit stream over bank groups takes every tCCD_S slot
+    if (test.stream) begin
+      $display("  stream: %0d column commands in %0d cycles", stream_cas, STREAM_WINDOW);
+      if (stream_cas * int'(timing.ccd_s) < STREAM_WINDOW) begin
+        fail($sformatf(
+             "stream reached %0d column commands in %0d cycles, wanted %0d",
+             stream_cas,
+             STREAM_WINDOW,
+             STREAM_WINDOW / int'(timing.ccd_s)
+             ));
+      end
+    end
+
     // Let refresh run on idle ranks for a while
     repeat (2 * int'(timing.refi)) @(posedge clk);
     if (first_run_cycle < 0) fail("never started running");
@@ -1051,6 +1118,7 @@ module tb_sched;
     t.samebank = samebank;
     t.resume = resume;
     t.one_index = one_index;
+    t.stream = 1'b0;
     t.rd_rate = rd_rate;
     t.wr_rate = wr_rate;
     t.partial_rate = partial_rate;
@@ -1094,6 +1162,19 @@ module tb_sched;
         make_test("r3_samebank_hot_index", 32'h0003_0001, 0, 1'b1, 1'b0, 1'b1, 100, 100, 10, 40000);
     tests[11] =
         make_test("r3_allbank_hot_index", 32'h0003_0002, 0, 1'b0, 1'b0, 1'b1, 100, 100, 10, 40000);
+    tests[12] = make_test(
+        "read_stream",
+        32'h0005_7ea3,
+        0,
+        1'b0,
+        1'b0,
+        1'b0,
+        100,
+        0,
+        0,
+        STREAM_WARMUP + STREAM_WINDOW + 100
+    );
+    tests[12].stream = 1'b1;
     for (int k = 0; k < NUM_TESTS; k++) begin
       test = tests[k];
       run_test();
