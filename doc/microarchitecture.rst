@@ -112,11 +112,14 @@ candidate that is not taken may be picked again.
      - timing to queues
      - Open flag and open row of every bank, indexed ``{rank, bg, bank}``.
    * - ``can_act``, ``can_pre``, ``can_rd``, ``can_wr``
-     - timing to queues and scheduler
-     - One bit per bank. High when the command to that bank meets every bank
-       and rank timing in this cycle. ``can_rd`` and ``can_wr`` also require an
-       open bank. ``can_act`` requires a closed bank that is not reserved by
-       refresh or held by another requester.
+     - timing to queues
+     - One bit per bank, a look-ahead. High when the command to that bank
+       would meet every bank and rank timing in the next cycle, given every
+       command issued before this cycle. A command issued in this cycle is not
+       counted, and the scheduler's check in the issue cycle catches it.
+       ``can_rd`` and ``can_wr`` also require an open bank. ``can_act``
+       requires a closed bank that is not reserved by refresh or held by
+       another requester.
    * - ``row_bcast_valid``, ``row_bcast``
      - scheduler to queues
      - The row command issued in this cycle (``row_issue_t``). ACT sets the
