@@ -69,8 +69,17 @@ module qz_bank_timing
     return (value == '0) ? '0 : value - 1'b1;
   endfunction
 
-  // Register timings less one
+  // Register the timings that place an auto-precharge, and every timing less one
+  wait_t   rp_r;
+  wait_t   rtp_r;
+  wait_t   wr_r;
   timing_t timing_m1_r;
+
+  always_ff @(posedge i_clk) begin
+    rp_r  <= i_timing.rp;
+    rtp_r <= i_timing.rtp;
+    wr_r  <= i_timing.wr;
+  end
 
   always_ff @(posedge i_clk) begin
     timing_m1_r          <= '0;
@@ -231,9 +240,9 @@ module qz_bank_timing
     act_wait_t ap_sum;
     act_wait_t ap_reopen;
 
-    assign ap_delay = rd_prev ? ((i_timing.rtp > ras_wait_r) ?
-        act_wait_t'(i_timing.rtp) : act_wait_t'(ras_wait_r)) : act_wait_t'(i_timing.wr);
-    assign ap_sum = ap_delay + act_wait_t'(i_timing.rp);
+    assign ap_delay = rd_prev ? ((rtp_r > ras_wait_r) ?
+        act_wait_t'(rtp_r) : act_wait_t'(ras_wait_r)) : act_wait_t'(wr_r);
+    assign ap_sum = ap_delay + act_wait_t'(rp_r);
     assign ap_reopen = (ap_sum == '0) ? '0 : ap_sum - 1'b1;
 
     // Apply last cycle's commands to this cycle's counts
@@ -332,10 +341,9 @@ module qz_bank_timing
     assign o_next_wr[b] = rank_wr_next[BANK_RANK][BG_FIELD] && open_r[b] && col_idle_next;
 
     // The implicit precharge must also meet every earlier column command
-    assign o_ap_rd_ok[b] = (cas_pre_wait <= ((act_wait_t'(i_timing.rtp) > ras_wait) ?
-        act_wait_t'(i_timing.rtp) : ras_wait));
-    assign o_ap_wr_ok[b] = (cas_pre_wait <= act_wait_t'(i_timing.wr)) &&
-        (ras_wait <= act_wait_t'(i_timing.wr));
+    assign o_ap_rd_ok[b] = (cas_pre_wait <= ((act_wait_t'(rtp_r) > ras_wait) ?
+        act_wait_t'(rtp_r) : ras_wait));
+    assign o_ap_wr_ok[b] = (cas_pre_wait <= act_wait_t'(wr_r)) && (ras_wait <= act_wait_t'(wr_r));
   end
 
   // Banks of an absent rank
