@@ -2,27 +2,28 @@
 
 module qz_rq
   import qz_pkg::*;
-(
-    input logic i_clk,
-    input logic i_rst_n,
-
+#(
+    parameter int SKID_DEPTH = 2
+) (
+    input logic       i_clk,
+    input logic       i_rst_n,
     // Only the starvation cap is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input sched_cfg_t i_sched_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Insertion from the front end
+    // Line reads from the front end
     input  logic     i_rd_valid,
     output logic     o_rd_ready,
     input  rd_line_t i_rd_line,
 
-    // Write-queue lookup
+    // Lookup in the write queue
     output logic                      o_lookup_valid,
     output dram_addr_t                o_lookup_addr,
     input  logic                      i_lookup_hit,
     input  logic       [WQ_IDX_W-1:0] i_lookup_slot,
 
-    // Forward from the write-data RAM
+    // Forwards from the write queue
     input  logic       [WQ_DEPTH-1:0] i_fwd_ok,
     output logic                      o_fwd_req_valid,
     input  logic                      i_fwd_req_ready,
@@ -33,7 +34,7 @@ module qz_rq
     input  logic                      i_fwd_ret_poison,
     input  line_data_t                i_fwd_ret_data,
 
-    // Bank state and eligibility
+    // Bank table and row commands
     input bank_state_t [NUM_BANK_IDX-1:0] i_bank_state,
     input logic        [NUM_BANK_IDX-1:0] i_can_act,
     input logic        [NUM_BANK_IDX-1:0] i_can_pre,
@@ -42,7 +43,7 @@ module qz_rq
     input logic                           i_row_bcast_valid,
     input row_issue_t                     i_row_bcast,
 
-    // Candidates
+    // Candidates and takes
     output col_cand_t o_rd_col_cand,
     input  logic      i_rd_col_take,
     output row_cand_t o_rd_row_cand,
@@ -55,9 +56,9 @@ module qz_rq
     output logic                    o_starved,
     output logic                    o_empty,
 
-    // Decoded lines and read return
+    // Decoded lines and the read return
     input  logic      i_dec_valid,
-    // Error details go to the log from the PHY interface, not from here
+    // Error location fields are for the error log
     /* verilator lint_off UNUSEDSIGNAL */
     input  dec_line_t i_dec_line,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -67,88 +68,113 @@ module qz_rq
 
   localparam int DEPTH = RQ_DEPTH;
   localparam int IDX_W = RQ_IDX_W;
-  localparam int SKID_DEPTH = 4;
-  localparam int SKID_PTR_W = $clog2(SKID_DEPTH);
-  localparam int SKID_CNT_W = $clog2(SKID_DEPTH + 1);
+  localparam int SKID_W = TAG_W + 1 + LINE_BITS;
+  localparam int HELD_W = $clog2(SKID_DEPTH + 1);
+  localparam logic [HELD_W-1:0] SKID_FULL = HELD_W'(SKID_DEPTH);
   localparam int PICK_COL = 0;
   localparam int PICK_ROW = 1;
   localparam int PICK_FWD = 2;
   localparam int PICKS = 3;
 
-  typedef logic [IDX_W-1:0] idx_t;
+  typedef logic [IDX_W-1:0] tag_t;
+  typedef logic [WQ_IDX_W-1:0] slot_t;
+  typedef logic [CAP_W-1:0] wait_t;
 
-  // Entry states
-  typedef enum logic [2:0] {
-    ST_FREE     = 3'd0,
-    ST_WAIT_FWD = 3'd1,
-    ST_FWD      = 3'd2,
-    ST_DRAM     = 3'd3,
-    ST_ISSUED   = 3'd4
-  } state_e;
+  // Index of a one-hot entry vector
+  function automatic tag_t encode(input logic [DEPTH-1:0] vec);
+    encode = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      if (vec[i]) encode |= tag_t'(i);
+    end
+  endfunction
 
-  typedef struct packed {
-    logic             poison;
-    logic [TAG_W-1:0] tag;
-    line_data_t       data;
-  } skid_t;
+  // Entry state
+  logic       [      DEPTH-1:0]            valid_r;
+  logic       [      DEPTH-1:0]            valid_nxt;
+  logic       [      DEPTH-1:0]            fwd_r;
+  logic       [      DEPTH-1:0]            fwd_nxt;
+  logic       [      DEPTH-1:0]            fwd_sent_r;
+  logic       [      DEPTH-1:0]            fwd_sent_nxt;
+  logic       [      DEPTH-1:0]            pending_r;
+  logic       [      DEPTH-1:0]            pending_nxt;
+  logic       [      DEPTH-1:0]            retried_r;
+  logic       [      DEPTH-1:0]            retried_nxt;
+  wait_t                                   wait_r         [DEPTH];
+  wait_t                                   wait_nxt       [DEPTH];
+  slot_t                                   fwd_slot_r     [DEPTH];
+  dram_addr_t [      DEPTH-1:0]            addr_r;
 
-  // Entry storage
-  state_e     [      DEPTH-1:0]               state_r;
-  dram_addr_t [      DEPTH-1:0]               addr_r;
-  logic       [      DEPTH-1:0][WQ_IDX_W-1:0] slot_r;
-  logic       [      DEPTH-1:0]               retried_r;
-  logic       [      DEPTH-1:0][   CAP_W-1:0] wait_r;
-  logic       [      DEPTH-1:0]               urgent;
-  logic       [      DEPTH-1:0]               row_hit;
-  bank_idx_t  [      DEPTH-1:0]               bank_of;
+  // Per-entry conditions
+  bank_idx_t  [      DEPTH-1:0]            bank;
+  logic       [      DEPTH-1:0]            bank_open;
+  logic       [      DEPTH-1:0]            row_hit;
+  logic       [      DEPTH-1:0]            hit_eff;
+  logic       [      DEPTH-1:0]            urgent;
+  logic       [      DEPTH-1:0]            hit_pending;
 
-  // Picks
-  logic       [      PICKS-1:0][   DEPTH-1:0] pick_req;
-  logic       [      PICKS-1:0][   DEPTH-1:0] pick_grant;
-  idx_t                                       col_pick;
-  idx_t                                       row_pick;
-  idx_t                                       fwd_pick;
-  col_cand_t                                  col_cand_r;
-  row_cand_t                                  row_cand_r;
+  // Insertion
+  logic                                    insert;
+  tag_t                                    insert_tag;
 
-  // Forward request and skid buffer
-  logic                                       fwd_req_valid_r;
-  idx_t                                       fwd_req_tag_r;
-  logic       [   WQ_IDX_W-1:0]               fwd_req_slot_r;
-  logic                                       fwd_take;
-  logic       [ SKID_CNT_W-1:0]               fwd_inflight_r;
-  skid_t      [ SKID_DEPTH-1:0]               skid_r;
-  logic       [ SKID_PTR_W-1:0]               skid_head_r;
-  logic       [ SKID_PTR_W-1:0]               skid_tail_r;
-  logic       [ SKID_CNT_W-1:0]               skid_count_r;
-  logic                                       skid_push;
-  logic                                       skid_pop;
-  logic                                       fwd_room;
+  // Picks and candidates
+  logic       [      PICKS-1:0][DEPTH-1:0] pick_req;
+  logic       [      PICKS-1:0][DEPTH-1:0] pick_grant;
+  tag_t                                    col_pick;
+  tag_t                                    row_pick;
+  tag_t                                    fwd_pick;
+  col_cand_t                               col_cand_r;
+  col_cand_t                               col_cand_nxt;
+  row_cand_t                               row_cand_r;
+  row_cand_t                               row_cand_nxt;
 
-  // Returns
-  logic                                       dec_host;
-  logic                                       dec_retry;
-  logic                                       dec_deliver;
-  logic                                       insert;
-  logic       [QUEUE_CNT_W-1:0]               dram_pending_r;
-  logic                                       dram_inc;
-  logic                                       dram_retry_inc;
-  logic                                       dram_dec;
+  // Forward requests and their skid buffer
+  logic                                    req_valid_r;
+  slot_t                                   req_slot_r;
+  tag_t                                    req_tag_r;
+  logic                                    req_free;
+  logic                                    fwd_load;
+  logic       [     HELD_W-1:0]            held_r;
+  logic                                    skid_full;
+  logic                                    skid_valid;
+  logic       [     SKID_W-1:0]            skid_head;
+  logic                                    skid_pop;
+  tag_t                                    skid_tag;
+  logic                                    skid_poison;
+  line_data_t                              skid_data;
 
-  assign insert = i_rd_valid && o_rd_ready;
-  assign o_rd_ready = 1'b1;
+  // Read return
+  logic                                    dec_host;
+  tag_t                                    dec_tag;
+  logic                                    dec_bad;
+  logic                                    dec_retry;
+  logic                                    dec_deliver;
+  logic                                    ret_valid_nxt;
+  rd_ret_t                                 ret_nxt;
+  logic                                    ret_valid_r;
+  rd_ret_t                                 ret_r;
 
-  // Look every insertion up in the write queue
+  // Status
+  logic       [QUEUE_CNT_W-1:0]            dram_pending_r;
+  logic                                    starved_r;
+
+  // The reorder buffer hands out a tag only when its slot is free
+  assign o_rd_ready     = i_rst_n;
+  assign insert         = i_rd_valid && o_rd_ready;
+  assign insert_tag     = i_rd_line.tag;
   assign o_lookup_valid = insert;
-  assign o_lookup_addr = i_rd_line.addr;
+  assign o_lookup_addr  = i_rd_line.addr;
 
-  // Route decoded host lines
-  assign dec_host = i_dec_valid && i_dec_line.src == SRC_HOST;
-  assign dec_retry = dec_host && i_dec_line.verdict == VERDICT_UNCORR
-      && !retried_r[idx_t'(i_dec_line.idx)];
-  assign dec_deliver = dec_host && !dec_retry;
+  // Derive per-entry conditions
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      bank[e]        = {addr_r[e].rank, addr_r[e].bg, addr_r[e].bank};
+      bank_open[e]   = i_bank_state[bank[e]].open;
+      hit_eff[e]     = row_hit[e] && bank_open[e];
+      urgent[e]      = wait_r[e] > i_sched_cfg.starve_cap;
+      hit_pending[e] = pending_r[e] && hit_eff[e];
+    end
+  end
 
-  // Row-hit bits
   qz_wq_row_hit #(
       .ENTRIES(DEPTH)
   ) u_row_hit (
@@ -156,7 +182,7 @@ module qz_rq
       .i_rst_n          (i_rst_n),
       .i_entry_addr     (addr_r),
       .i_alloc_valid    (insert),
-      .i_alloc_idx      (i_rd_line.tag),
+      .i_alloc_idx      (insert_tag),
       .i_alloc_addr     (i_rd_line.addr),
       .i_bank_state     (i_bank_state),
       .i_row_bcast_valid(i_row_bcast_valid),
@@ -164,7 +190,19 @@ module qz_rq
       .o_row_hit        (row_hit)
   );
 
-  // Age order of entries
+  // Eligibility of each pick; the registered candidate sits out one pick
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      pick_req[PICK_COL][e] = hit_pending[e] && i_can_rd[bank[e]]
+          && !(col_cand_r.valid && col_cand_r.idx == tag_t'(e));
+      pick_req[PICK_ROW][e] = pending_r[e] && !hit_eff[e]
+          && (bank_open[e] ? i_can_pre[bank[e]] && (!i_bank_has_hit[bank[e]] || urgent[e])
+              : i_can_act[bank[e]])
+          && !(row_cand_r.valid && row_cand_r.idx == tag_t'(e));
+      pick_req[PICK_FWD][e] = valid_r[e] && fwd_r[e] && !fwd_sent_r[e] && i_fwd_ok[fwd_slot_r[e]];
+    end
+  end
+
   qz_wq_age_matrix #(
       .ENTRIES(DEPTH),
       .PICKS  (PICKS)
@@ -172,281 +210,302 @@ module qz_rq
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_alloc_valid(insert),
-      .i_alloc_idx  (i_rd_line.tag),
+      .i_alloc_idx  (insert_tag),
       .i_req        (pick_req),
       .o_grant      (pick_grant)
   );
 
-  // Form the requests of each pick
+  assign col_pick = encode(pick_grant[PICK_COL]);
+  assign row_pick = encode(pick_grant[PICK_ROW]);
+  assign fwd_pick = encode(pick_grant[PICK_FWD]);
+
+  // Register the DRAM picks. The pick after a column command often finds
+  // nothing, because that command still blocks every bank in the cycle of the
+  // pick; an untaken candidate is then kept, so it can go a cycle later.
   always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      pick_req[PICK_COL][e] = state_r[e] == ST_DRAM && row_hit[e] && i_can_rd[bank_of[e]]
-          && !(col_cand_r.valid && col_cand_r.idx == WQ_IDX_W'(e));
-      pick_req[PICK_ROW][e] = state_r[e] == ST_DRAM && !row_hit[e]
-          && !(row_cand_r.valid && row_cand_r.idx == WQ_IDX_W'(e))
-          && (i_bank_state[bank_of[e]].open
-              ? (i_can_pre[bank_of[e]] && (!i_bank_has_hit[bank_of[e]] || urgent[e]))
-              : i_can_act[bank_of[e]]);
-      pick_req[PICK_FWD][e] = state_r[e] == ST_WAIT_FWD && i_fwd_ok[slot_r[e]]
-          && !(fwd_req_valid_r && fwd_req_tag_r == idx_t'(e));
+    col_cand_nxt = '0;
+    row_cand_nxt = '0;
+    if (o_rd_col_cand.valid && !i_rd_col_take) begin
+      col_cand_nxt = col_cand_r;
+    end
+    if (o_rd_row_cand.valid && !i_rd_row_take) begin
+      row_cand_nxt = row_cand_r;
+    end
+    if (|pick_grant[PICK_COL]) begin
+      col_cand_nxt.valid = 1'b1;
+      col_cand_nxt.idx   = col_pick;
+      col_cand_nxt.addr  = addr_r[col_pick];
+    end
+    if (|pick_grant[PICK_ROW]) begin
+      row_cand_nxt.valid = 1'b1;
+      row_cand_nxt.cmd   = bank_open[row_pick] ? ROW_PRE : ROW_ACT;
+      row_cand_nxt.idx   = row_pick;
+      row_cand_nxt.addr  = addr_r[row_pick];
     end
   end
 
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      bank_of[e] = {addr_r[e].rank, addr_r[e].bg, addr_r[e].bank};
-      urgent[e]  = wait_r[e] > i_sched_cfg.starve_cap;
-    end
-  end
-
-  // Encode the grants
-  always_comb begin
-    col_pick = '0;
-    row_pick = '0;
-    fwd_pick = '0;
-    for (int e = 0; e < DEPTH; e++) begin
-      if (pick_grant[PICK_COL][e]) col_pick = idx_t'(e);
-      if (pick_grant[PICK_ROW][e]) row_pick = idx_t'(e);
-      if (pick_grant[PICK_FWD][e]) fwd_pick = idx_t'(e);
-    end
-  end
-
-  // Register the candidates
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       col_cand_r <= '0;
       row_cand_r <= '0;
     end else begin
-      col_cand_r.valid  <= |pick_req[PICK_COL];
-      col_cand_r.idx    <= WQ_IDX_W'(col_pick);
-      col_cand_r.addr   <= addr_r[col_pick];
-      col_cand_r.urgent <= urgent[col_pick];
-      row_cand_r.valid  <= |pick_req[PICK_ROW];
-      row_cand_r.cmd    <= i_bank_state[bank_of[row_pick]].open ? ROW_PRE : ROW_ACT;
-      row_cand_r.idx    <= WQ_IDX_W'(row_pick);
-      row_cand_r.addr   <= addr_r[row_pick];
-      row_cand_r.urgent <= urgent[row_pick];
+      col_cand_r <= col_cand_nxt;
+      row_cand_r <= row_cand_nxt;
     end
   end
 
-  // Drop a candidate whose entry has left the DRAM state
+  // Withdraw a candidate that a row command has overtaken, and give its urgency now
   always_comb begin
     o_rd_col_cand = col_cand_r;
-    o_rd_col_cand.valid = col_cand_r.valid && state_r[idx_t'(col_cand_r.idx)] == ST_DRAM;
+    o_rd_col_cand.valid = col_cand_r.valid && hit_pending[col_cand_r.idx];
+    o_rd_col_cand.urgent = urgent[col_cand_r.idx];
     o_rd_row_cand = row_cand_r;
-    o_rd_row_cand.valid = row_cand_r.valid && state_r[idx_t'(row_cand_r.idx)] == ST_DRAM;
+    o_rd_row_cand.valid  = row_cand_r.valid && pending_r[row_cand_r.idx]
+        && !hit_eff[row_cand_r.idx] && (row_cand_r.cmd == ROW_PRE) == bank_open[row_cand_r.idx];
+    o_rd_row_cand.urgent = urgent[row_cand_r.idx];
   end
 
-  // Keep room in the skid buffer for every forward in flight
-  assign fwd_room = (SKID_CNT_W + 1)'(skid_count_r) + (SKID_CNT_W + 1)'(fwd_inflight_r)
-      + (SKID_CNT_W + 1)'(fwd_req_valid_r) < (SKID_CNT_W + 1)'(SKID_DEPTH);
-  assign fwd_take = fwd_req_valid_r && i_fwd_req_ready;
+  // Load a forward request only with a skid place held for its line
+  assign req_free = !req_valid_r || i_fwd_req_ready;
+  assign fwd_load = req_free && (|pick_grant[PICK_FWD]) && (held_r != SKID_FULL || skid_pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fwd_req_valid_r <= 1'b0;
-      fwd_req_tag_r   <= '0;
-      fwd_req_slot_r  <= '0;
-    end else if (!fwd_req_valid_r || fwd_take) begin
-      fwd_req_valid_r <= |pick_req[PICK_FWD] && fwd_room;
-      fwd_req_tag_r   <= fwd_pick;
-      fwd_req_slot_r  <= slot_r[fwd_pick];
-    end
-  end
-
-  assign o_fwd_req_valid = fwd_req_valid_r;
-  assign o_fwd_req_slot  = fwd_req_slot_r;
-  assign o_fwd_req_tag   = fwd_req_tag_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fwd_inflight_r <= '0;
+      req_valid_r <= 1'b0;
+      held_r      <= '0;
     end else begin
-      fwd_inflight_r <= fwd_inflight_r + SKID_CNT_W'(fwd_take) - SKID_CNT_W'(i_fwd_ret_valid);
-    end
-  end
-
-  // Buffer forwarded lines behind DRAM returns
-  assign skid_push = i_fwd_ret_valid;
-  assign skid_pop  = skid_count_r != '0 && !dec_deliver;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      skid_head_r  <= '0;
-      skid_tail_r  <= '0;
-      skid_count_r <= '0;
-    end else begin
-      if (skid_push) skid_tail_r <= skid_tail_r + 1'b1;
-      if (skid_pop) skid_head_r <= skid_head_r + 1'b1;
-      skid_count_r <= skid_count_r + SKID_CNT_W'(skid_push) - SKID_CNT_W'(skid_pop);
+      if (req_free) begin
+        req_valid_r <= fwd_load;
+      end
+      held_r <= held_r + HELD_W'(fwd_load) - HELD_W'(skid_pop);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (skid_push) begin
-      skid_r[skid_tail_r].tag    <= i_fwd_ret_tag;
-      skid_r[skid_tail_r].poison <= i_fwd_ret_poison;
-      skid_r[skid_tail_r].data   <= i_fwd_ret_data;
+    if (fwd_load) begin
+      req_slot_r <= fwd_slot_r[fwd_pick];
+      req_tag_r  <= fwd_pick;
     end
   end
 
-  // Return DRAM lines first, forwarded lines in the free cycles
+  assign o_fwd_req_valid = req_valid_r;
+  assign o_fwd_req_slot  = req_slot_r;
+  assign o_fwd_req_tag   = req_tag_r;
+
+  qz_fe_fifo #(
+      .WIDTH(SKID_W),
+      .DEPTH(SKID_DEPTH)
+  ) u_skid (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_fwd_ret_valid),
+      .i_data ({i_fwd_ret_tag, i_fwd_ret_poison, i_fwd_ret_data}),
+      .o_full (skid_full),
+      .i_pop  (skid_pop),
+      .o_valid(skid_valid),
+      .o_data (skid_head)
+  );
+
+  assign {skid_tag, skid_poison, skid_data} = skid_head;
+
+  // Retry a first uncorrectable line; return the rest, with poison when still bad
+  assign dec_host = i_dec_valid && i_dec_line.src == SRC_HOST;
+  assign dec_tag = i_dec_line.idx;
+  assign dec_bad = i_dec_line.verdict == VERDICT_UNCORR || i_dec_line.verdict == VERDICT_POISON;
+  assign dec_retry = dec_host && i_dec_line.verdict == VERDICT_UNCORR && !retried_r[dec_tag];
+  assign dec_deliver = dec_host && !dec_retry;
+
+  // DRAM lines have the return port; forwards fill the cycles between them
+  assign skid_pop = skid_valid && !dec_deliver;
+  assign ret_valid_nxt = dec_deliver || skid_pop;
+
   always_comb begin
-    o_ret_valid = dec_deliver || skid_pop;
     if (dec_deliver) begin
-      o_ret.tag    = TAG_W'(i_dec_line.idx);
-      o_ret.poison = i_dec_line.verdict == VERDICT_UNCORR
-          || i_dec_line.verdict == VERDICT_POISON;
-      o_ret.data   = i_dec_line.data;
+      ret_nxt.tag    = dec_tag;
+      ret_nxt.poison = dec_bad;
+      ret_nxt.data   = i_dec_line.data;
     end else begin
-      o_ret.tag    = skid_r[skid_head_r].tag;
-      o_ret.poison = skid_r[skid_head_r].poison;
-      o_ret.data   = skid_r[skid_head_r].data;
+      ret_nxt.tag    = skid_tag;
+      ret_nxt.poison = skid_poison;
+      ret_nxt.data   = skid_data;
     end
   end
 
-  // Advance entry states
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r   <= '{default: ST_FREE};
-      retried_r <= '0;
-      wait_r    <= '0;
+      ret_valid_r <= 1'b0;
     end else begin
-      for (int e = 0; e < DEPTH; e++) begin
-        if (state_r[e] == ST_DRAM && wait_r[e] != '1) begin
-          wait_r[e] <= wait_r[e] + 1'b1;
-        end
-      end
-
-      if (insert) begin
-        state_r[i_rd_line.tag]   <= i_lookup_hit ? ST_WAIT_FWD : ST_DRAM;
-        retried_r[i_rd_line.tag] <= 1'b0;
-        wait_r[i_rd_line.tag]    <= '0;
-      end
-
-      if (fwd_take) begin
-        state_r[fwd_req_tag_r] <= ST_FWD;
-      end
-
-      if (i_rd_col_take) begin
-        state_r[idx_t'(col_cand_r.idx)] <= ST_ISSUED;
-      end
-
-      if (dec_retry) begin
-        state_r[idx_t'(i_dec_line.idx)]   <= ST_DRAM;
-        retried_r[idx_t'(i_dec_line.idx)] <= 1'b1;
-      end
-
-      if (o_ret_valid) begin
-        state_r[idx_t'(o_ret.tag)] <= ST_FREE;
-      end
+      ret_valid_r <= ret_valid_nxt;
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (ret_valid_nxt) begin
+      ret_r <= ret_nxt;
+    end
+  end
+
+  assign o_ret_valid = ret_valid_r;
+  assign o_ret       = ret_r;
+
+  // Next entry state
+  always_comb begin
+    valid_nxt    = valid_r;
+    fwd_nxt      = fwd_r;
+    fwd_sent_nxt = fwd_sent_r;
+    pending_nxt  = pending_r;
+    retried_nxt  = retried_r;
+    for (int e = 0; e < DEPTH; e++) begin
+      wait_nxt[e] = wait_r[e];
+      if (valid_r[e] && !(&wait_r[e])) begin
+        wait_nxt[e] = wait_r[e] + 1'b1;
+      end
+    end
+
+    // Free an entry as its line goes out
+    if (ret_valid_nxt) begin
+      valid_nxt[ret_nxt.tag] = 1'b0;
+    end
+
+    if (insert) begin
+      valid_nxt[insert_tag]    = 1'b1;
+      fwd_nxt[insert_tag]      = i_lookup_hit;
+      fwd_sent_nxt[insert_tag] = 1'b0;
+      pending_nxt[insert_tag]  = !i_lookup_hit;
+      retried_nxt[insert_tag]  = 1'b0;
+      wait_nxt[insert_tag]     = '0;
+    end
+
+    if (i_rd_col_take) begin
+      pending_nxt[col_cand_r.idx] = 1'b0;
+    end
+
+    if (dec_retry) begin
+      pending_nxt[dec_tag] = 1'b1;
+      retried_nxt[dec_tag] = 1'b1;
+    end
+
+    if (fwd_load) begin
+      fwd_sent_nxt[fwd_pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r    <= '0;
+      fwd_r      <= '0;
+      fwd_sent_r <= '0;
+      pending_r  <= '0;
+      retried_r  <= '0;
+      for (int e = 0; e < DEPTH; e++) begin
+        wait_r[e] <= '0;
+      end
+    end else begin
+      valid_r    <= valid_nxt;
+      fwd_r      <= fwd_nxt;
+      fwd_sent_r <= fwd_sent_nxt;
+      pending_r  <= pending_nxt;
+      retried_r  <= retried_nxt;
+      wait_r     <= wait_nxt;
+    end
+  end
+
+  // Address and forward slot are written on insertion
   always_ff @(posedge i_clk) begin
     if (insert) begin
-      addr_r[i_rd_line.tag] <= i_rd_line.addr;
-      slot_r[i_rd_line.tag] <= i_lookup_slot;
+      addr_r[insert_tag]     <= i_rd_line.addr;
+      fwd_slot_r[insert_tag] <= i_lookup_slot;
     end
   end
 
-  // Count DRAM-bound reads
-  assign dram_inc = insert && !i_lookup_hit;
-  assign dram_retry_inc = dec_retry;
-  assign dram_dec = i_rd_col_take;
-
+  // Status
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dram_pending_r <= '0;
+      starved_r      <= 1'b0;
     end else begin
-      dram_pending_r <= dram_pending_r + QUEUE_CNT_W'(dram_inc) + QUEUE_CNT_W'(dram_retry_inc)
-          - QUEUE_CNT_W'(dram_dec);
-    end
-  end
-
-  // Summarize row hits per bank
-  logic [DEPTH-1:0] pending_hit;
-
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      pending_hit[e] = state_r[e] == ST_DRAM && row_hit[e];
-    end
-  end
-
-  qz_wq_bank_hits #(
-      .ENTRIES(DEPTH)
-  ) u_bank_hits (
-      .i_hit  (pending_hit),
-      .i_bank (bank_of),
-      .o_any  (o_hit_any),
-      .o_multi(o_hit_multi)
-  );
-
-  // Report status
-  always_comb begin
-    o_starved = 1'b0;
-    o_empty   = 1'b1;
-    for (int e = 0; e < DEPTH; e++) begin
-      o_starved = o_starved || (state_r[e] == ST_DRAM && urgent[e]);
-      o_empty   = o_empty && state_r[e] == ST_FREE;
+      dram_pending_r <= dram_pending_r + QUEUE_CNT_W'(insert && !i_lookup_hit)
+          + QUEUE_CNT_W'(dec_retry) - QUEUE_CNT_W'(i_rd_col_take);
+      starved_r <= |(pending_r & urgent);
     end
   end
 
   assign o_dram_pending = dram_pending_r;
+  assign o_starved      = starved_r;
+  assign o_empty        = !(|valid_r) && !ret_valid_r;
+
+  qz_wq_bank_hits #(
+      .ENTRIES(DEPTH)
+  ) u_bank_hits (
+      .i_hit  (hit_pending),
+      .i_bank (bank),
+      .o_any  (o_hit_any),
+      .o_multi(o_hit_multi)
+  );
 
 `ifndef SYNTHESIS
-  // Insertion only into a free slot
+  // Handshakes
   a_insert_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    insert |-> state_r[i_rd_line.tag] == ST_FREE)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) insert |-> !valid_r[insert_tag])
   else $error("read inserted into a busy slot");
 
-  // Takes only of valid candidates
-  a_col_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_col_take |-> o_rd_col_cand.valid)
-  else $error("column take without a candidate");
+  a_fwd_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fwd_req_valid && !i_fwd_req_ready |=> o_fwd_req_valid
+          && $stable(
+      o_fwd_req_slot
+  ) && $stable(
+      o_fwd_req_tag
+  ))
+  else $error("forward request changed before it was accepted");
 
-  a_row_take :
+  a_col_take_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_col_take |-> o_rd_col_cand.valid)
+  else $error("RD take without a pending candidate");
+
+  a_row_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_row_take |-> o_rd_row_cand.valid)
   else $error("row take without a candidate");
 
-  // Decoded host lines belong to issued entries
-  a_dec_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    dec_host |-> state_r[idx_t'(i_dec_line.idx)] == ST_ISSUED)
-  else $error("decoded line for a read that was not issued");
+  // Skid buffer
+  a_skid_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwd_ret_valid |-> !skid_full)
+  else $error("forward return into a full skid buffer");
 
-  // Forwarded lines belong to forwarding entries
-  a_fwd_ret :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fwd_ret_valid |-> state_r[i_fwd_ret_tag] == ST_FWD)
-  else $error("forwarded line for an entry that did not ask");
+  a_skid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= SKID_FULL)
+  else $error("more forwards in flight than skid places");
 
-  // Skid buffer never overflows
-  a_skid_room :
+  a_fwd_load_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    skid_push |-> skid_count_r < SKID_CNT_W'(SKID_DEPTH) || skid_pop)
-  else $error("forward skid buffer overflow");
+      fwd_load |-> i_fwd_ok[fwd_slot_r[fwd_pick]])
+  else $error("forward requested before its slot is ready");
 
-  a_inflight_underflow :
+  // Returns reach entries that wait for them
+  a_fwd_ret_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_fwd_ret_valid |-> fwd_inflight_r != '0 || fwd_take)
-  else $error("forward returned without a request");
+      i_fwd_ret_valid |-> valid_r[i_fwd_ret_tag] && fwd_r[i_fwd_ret_tag]
+          && fwd_sent_r[i_fwd_ret_tag])
+  else $error("forward return for an entry that did not request it");
 
-  // Forward request held until taken
-  a_fwd_req_stable :
+  a_dec_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fwd_req_valid_r && !i_fwd_req_ready |=> fwd_req_valid_r && $stable(
-      fwd_req_tag_r
-  ) && $stable(
-      fwd_req_slot_r
+      dec_host |-> valid_r[dec_tag] && !fwd_r[dec_tag] && !pending_r[dec_tag])
+  else $error("DRAM line for an entry with no read out");
+
+  a_ret_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ret_valid_nxt |-> valid_r[ret_nxt.tag])
+  else $error("line returned for a free entry");
+
+  a_pending_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(dram_pending_r) == $countones(
+      pending_r
   ))
-  else $error("forward request dropped before its handshake");
+  else $error("DRAM-bound count differs from the pending entries");
 
-  // DRAM count matches the entries
-  a_dram_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_empty |-> dram_pending_r == '0)
-  else $error("DRAM read count left over in an empty queue");
+  a_pending_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & ~valid_r) == '0)
+  else $error("pending flag on a free entry");
 `endif
 
 endmodule
