@@ -49,10 +49,7 @@ module qz_wq
     output col_cand_t o_rmw_col_cand,
     input  logic      i_rmw_col_take,
     output row_cand_t o_wq_row_cand,
-    // Row commands reach the entries through the row broadcast
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      i_wq_row_take,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Write data for the PHY interface
     output logic     o_wr_data_valid,
@@ -505,29 +502,37 @@ module qz_wq
   assign rmw_pick = encode(pick_grant[PICK_RMW]);
   assign row_pick = encode(pick_grant[PICK_ROW]);
 
-  // Register the picks
+  // Register the picks. The pick after a column command often finds nothing,
+  // because that command still blocks every bank in the cycle of the pick; an
+  // untaken candidate is then kept, so it can go a cycle later.
   always_comb begin
     wr_cand_nxt  = '0;
     rmw_cand_nxt = '0;
     row_cand_nxt = '0;
+    if (o_wr_col_cand.valid && !i_wr_col_take) begin
+      wr_cand_nxt = wr_cand_r;
+    end
+    if (o_rmw_col_cand.valid && !i_rmw_col_take) begin
+      rmw_cand_nxt = rmw_cand_r;
+    end
+    if (o_wq_row_cand.valid && !i_wq_row_take) begin
+      row_cand_nxt = row_cand_r;
+    end
     if (|pick_grant[PICK_WR]) begin
-      wr_cand_nxt.valid  = 1'b1;
-      wr_cand_nxt.idx    = wr_pick;
-      wr_cand_nxt.addr   = addr_r[wr_pick];
-      wr_cand_nxt.urgent = aged[wr_pick];
+      wr_cand_nxt.valid = 1'b1;
+      wr_cand_nxt.idx   = wr_pick;
+      wr_cand_nxt.addr  = addr_r[wr_pick];
     end
     if (|pick_grant[PICK_RMW]) begin
-      rmw_cand_nxt.valid  = 1'b1;
-      rmw_cand_nxt.idx    = rmw_pick;
-      rmw_cand_nxt.addr   = addr_r[rmw_pick];
-      rmw_cand_nxt.urgent = fwd_pend[rmw_pick];
+      rmw_cand_nxt.valid = 1'b1;
+      rmw_cand_nxt.idx   = rmw_pick;
+      rmw_cand_nxt.addr  = addr_r[rmw_pick];
     end
     if (|pick_grant[PICK_ROW]) begin
-      row_cand_nxt.valid  = 1'b1;
-      row_cand_nxt.cmd    = row_cmd_pre[row_pick] ? ROW_PRE : ROW_ACT;
-      row_cand_nxt.idx    = row_pick;
-      row_cand_nxt.addr   = addr_r[row_pick];
-      row_cand_nxt.urgent = aged[row_pick] || fwd_pend[row_pick];
+      row_cand_nxt.valid = 1'b1;
+      row_cand_nxt.cmd   = row_cmd_pre[row_pick] ? ROW_PRE : ROW_ACT;
+      row_cand_nxt.idx   = row_pick;
+      row_cand_nxt.addr  = addr_r[row_pick];
     end
   end
 
@@ -543,15 +548,19 @@ module qz_wq
     end
   end
 
-  // Hold back a candidate that changed since its pick
+  // Hold back a candidate that changed since its pick, and give its urgency now
   always_comb begin
     o_wr_col_cand = wr_cand_r;
-    o_wr_col_cand.valid = wr_cand_r.valid && !busy[wr_cand_r.idx];
+    o_wr_col_cand.valid = wr_cand_r.valid && !busy[wr_cand_r.idx] && hit_eff[wr_cand_r.idx];
+    o_wr_col_cand.urgent = aged[wr_cand_r.idx];
     o_rmw_col_cand = rmw_cand_r;
-    o_rmw_col_cand.valid = rmw_cand_r.valid && needs_rmw[rmw_cand_r.idx];
+    o_rmw_col_cand.valid = rmw_cand_r.valid && needs_rmw[rmw_cand_r.idx] && hit_eff[rmw_cand_r.idx];
+    o_rmw_col_cand.urgent = fwd_pend[rmw_cand_r.idx];
     o_wq_row_cand = row_cand_r;
+    o_wq_row_cand.urgent = aged[row_cand_r.idx] || fwd_pend[row_cand_r.idx];
     o_wq_row_cand.valid  = row_cand_r.valid && row_need[row_cand_r.idx]
-        && (i_write_mode || needs_rmw[row_cand_r.idx]);
+        && (i_write_mode || needs_rmw[row_cand_r.idx])
+        && (row_cand_r.cmd == ROW_PRE) == bank_open[row_cand_r.idx];
   end
 
   // Status

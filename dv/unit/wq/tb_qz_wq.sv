@@ -35,7 +35,6 @@ module tb_qz_wq;
     bit           rmw_out;
     bit           rmw_retry;
     int           fwd_pending;
-    int           fwd_change;
     int           slot;
     int           alloc_cycle;
     entry_state_e state;
@@ -447,7 +446,6 @@ module tb_qz_wq;
       entry.slot        = -1;
       entry.state       = LIVE;
       entry.alloc_cycle = cycle;
-      entry.fwd_change  = cycle;
       entries.push_back(entry);
       open_of[key]   = entry;
       newest_of[key] = entry;
@@ -570,21 +568,19 @@ module tb_qz_wq;
       bind_slot(newest, slot, "lookup");
     end
     newest.fwd_pending++;
-    newest.fwd_change = cycle;
-    fwd               = new();
-    fwd.entry         = newest;
-    fwd.tag           = tag;
-    fwd.min_ver       = newest.complete() ? newest.ver_data.size() - 1 : newest.ver_data.size();
-    fwd.ready_at      = cycle + pick(1, fwd_delay_max);
+    fwd          = new();
+    fwd.entry    = newest;
+    fwd.tag      = tag;
+    fwd.min_ver  = newest.complete() ? newest.ver_data.size() - 1 : newest.ver_data.size();
+    fwd.ready_at = cycle + pick(1, fwd_delay_max);
     fwd_wait_q.push_back(fwd);
   endfunction
 
   function automatic void model_fwd_accept(fwd_c fwd);
     forwards++;
     fwd.entry.fwd_pending--;
-    fwd.entry.fwd_change = cycle;
-    fwd.max_ver          = fwd.entry.ver_data.size() - 1;
-    fwd.due              = cycle + FWD_LATENCY;
+    fwd.max_ver = fwd.entry.ver_data.size() - 1;
+    fwd.due     = cycle + FWD_LATENCY;
     record(fwd.max_ver >= fwd.min_ver, $sformatf(
            "forward of entry %0d before it was complete", fwd.entry.id));
     fwd_exp_q.push_back(fwd);
@@ -648,11 +644,12 @@ module tb_qz_wq;
       end else begin
         bind_slot(entry, int'(wr_col_cand.idx), "WR candidate");
         record(entry.complete(), $sformatf("WR candidate for incomplete entry %0d", entry.id));
-        if (wr_col_cand.urgent) begin
-          record(cycle - entry.alloc_cycle > AGE_CAP, "urgent WR candidate below the age cap");
-        end else begin
-          record(cycle - entry.alloc_cycle <= AGE_CAP + 3, "old WR candidate not urgent");
-        end
+        // The wait count starts in the cycle after the write is taken
+        record(wr_col_cand.urgent == (cycle - entry.alloc_cycle > AGE_CAP + 1), $sformatf(
+               "WR candidate urgency %0d after %0d cycles",
+               wr_col_cand.urgent,
+               cycle - entry.alloc_cycle
+               ));
       end
       b = bank_of(wr_col_cand.addr);
       if (tb_open[b]) begin
@@ -668,14 +665,11 @@ module tb_qz_wq;
         bind_slot(entry, int'(rmw_col_cand.idx), "RMW candidate");
         record(!entry.complete() && !entry.rmw_out, $sformatf(
                "RMW candidate for entry %0d that needs no read", entry.id));
-        // The urgency was registered with the pick, a cycle ago
-        if (entry.fwd_change < cycle - 1) begin
-          record(rmw_col_cand.urgent == (entry.fwd_pending != 0), $sformatf(
-                 "RMW candidate urgency %0d with %0d reads waiting",
-                 rmw_col_cand.urgent,
-                 entry.fwd_pending
-                 ));
-        end
+        record(rmw_col_cand.urgent == (entry.fwd_pending != 0), $sformatf(
+               "RMW candidate urgency %0d with %0d reads waiting",
+               rmw_col_cand.urgent,
+               entry.fwd_pending
+               ));
       end
       b = bank_of(rmw_col_cand.addr);
       if (tb_open[b]) begin
