@@ -47,4 +47,22 @@ module qz_wq_bank_hits
     end
   end
 
+`ifndef SYNTHESIS
+  // The flags agree with a plain count once the hits are known; the module
+  // has no clock or reset of its own
+  always_comb begin
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      if (!$isunknown(bank_hit[b])) begin
+        a_any_count :
+        assert final (o_any[b] == (bank_hit[b] != '0))
+        else $error("bank %0d hit flag differs from its hits", b);
+
+        a_multi_count :
+        assert final (o_multi[b] == ($countones(bank_hit[b]) > 1))
+        else $error("bank %0d second-hit flag differs from its hits", b);
+      end
+    end
+  end
+`endif
+
 endmodule

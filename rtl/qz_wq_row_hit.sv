@@ -84,4 +84,41 @@ module qz_wq_row_hit
 
   assign o_row_hit = hit_r;
 
+`ifndef SYNTHESIS
+  logic [ENTRIES-1:0] opened_r;
+  logic [ENTRIES-1:0] closed_r;
+  logic               bcast_unknown;
+  logic               alloc_unknown;
+
+  // Remember the entries that a row command opened or closed, other than a new
+  // one; entries never written have unknown addresses and are left out
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      opened_r[e] <= (i_rst_n && touched[e] && act_match[e]
+          && !(i_alloc_valid && int'(i_alloc_idx) == e)) === 1'b1;
+      closed_r[e] <= (i_rst_n && touched[e] && !act_match[e]
+          && !(i_alloc_valid && int'(i_alloc_idx) == e)) === 1'b1;
+    end
+  end
+
+  assign bcast_unknown = $isunknown(i_row_bcast);
+  assign alloc_unknown = $isunknown({i_alloc_idx, i_alloc_addr});
+
+  a_bcast_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_row_bcast_valid |-> !bcast_unknown)
+  else $error("row broadcast unknown");
+
+  a_alloc_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !alloc_unknown)
+  else $error("new entry index or address unknown");
+
+  a_act_opens :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hit_r & opened_r) == opened_r)
+  else $error("ACT left a row hit of its row clear");
+
+  a_pre_closes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (hit_r & closed_r) == '0)
+  else $error("row command left a row hit of a closed bank set");
+`endif
+
 endmodule
