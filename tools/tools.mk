@@ -7,8 +7,10 @@
 SIMULATOR ?= poppy
 SYNTHESIS ?= gatesyn
 
-# Simulation of a SystemVerilog testbench: $(call SIM_RUN,FILELIST,TOP,SEED)
-SIM_RUN = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3)
+# Simulation of a SystemVerilog testbench, with the state of MODULE random at
+# the start: $(call SIM_RUN,FILELIST,TOP,SEED,MODULE)
+SIM_RUN = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) \
+  $(if $(4),--two-state=random:$(3) --two-state-module $(4))
 
 # Verilator-compatible front end for the C++ harness
 SIM_VERILATE = $(SIMULATOR) verilate
