@@ -54,16 +54,16 @@ test-hmatrix: $(BUILD)/venv/done
 
 # Unit testbenches on the simulator
 test-ecc:
-	$(call SIM_RUN,dv/unit/ecc/tb_qz_ecc.f,tb_qz_ecc,$(SEED))
+	$(call SIM_RUN,dv/unit/ecc/tb_qz_ecc.f,tb_qz_ecc,$(SEED),qz_ecc_dec)
 
 test-wq:
-	$(call SIM_RUN,dv/unit/wq/tb_qz_wq.f,tb_qz_wq,$(SEED))
+	$(call SIM_RUN,dv/unit/wq/tb_qz_wq.f,tb_qz_wq,$(SEED),qz_wq)
 
 test-sched:
-	$(call SIM_RUN,dv/unit/sched/sched.f,tb_sched,$(SEED))
+	$(call SIM_RUN,dv/unit/sched/sched.f,tb_sched,$(SEED),qz_sched)
 
 test-phy-if:
-	$(call SIM_RUN,dv/unit/ecc/tb_qz_phy_if.f,tb_qz_phy_if,$(SEED))
+	$(call SIM_RUN,dv/unit/ecc/tb_qz_phy_if.f,tb_qz_phy_if,$(SEED),qz_phy_if)
 
 # Top-level tests on both builds
 test-top: tb-test
