@@ -217,6 +217,7 @@ test_for_unit() {
     qz_wq*) echo "make test-wq" ;;
     qz_sched | qz_bank_timing | qz_rank_timing | qz_refresh) echo "make test-sched" ;;
     qz_ecc_enc | qz_ecc_dec*) echo "make test-ecc" ;;
+    qz_phy_if) echo "make test-phy-if" ;;
     qz_axi_rd) echo "top:bursts_all" ;;
     qz_axi_wr) echo "top:strobes" ;;
     qz_fe | qz_fe_fifo) echo "top:backpressure" ;;
