@@ -117,6 +117,9 @@ candidate that is not taken may be picked again.
        would meet every bank and rank timing in the next cycle, given every
        command issued before this cycle. A command issued in this cycle is not
        counted, and the scheduler's check in the issue cycle catches it.
+       ``can_act``, ``can_rd`` and ``can_wr`` are also held low where a
+       registered candidate that can issue in this cycle would block the
+       command, so that a younger request cannot overtake an older one.
        ``can_rd`` and ``can_wr`` also require an open bank. ``can_act``
        requires a closed bank that is not reserved by refresh or held by
        another requester.

@@ -149,6 +149,9 @@ module qz_sched
   logic [NUM_BANK_IDX-1:0] can_pre;
   logic [NUM_BANK_IDX-1:0] can_rd;
   logic [NUM_BANK_IDX-1:0] can_wr;
+  logic [NUM_BANK_IDX-1:0] next_act;
+  logic [NUM_BANK_IDX-1:0] next_rd;
+  logic [NUM_BANK_IDX-1:0] next_wr;
   logic [NUM_BANK_IDX-1:0] ap_rd_ok;
   logic [NUM_BANK_IDX-1:0] ap_wr_ok;
   logic [NUM_RANKS-1:0] can_preab;
@@ -175,10 +178,10 @@ module qz_sched
       .o_can_pre   (can_pre),
       .o_can_rd    (can_rd),
       .o_can_wr    (can_wr),
-      .o_next_act  (o_can_act),
+      .o_next_act  (next_act),
       .o_next_pre  (o_can_pre),
-      .o_next_rd   (o_can_rd),
-      .o_next_wr   (o_can_wr),
+      .o_next_rd   (next_rd),
+      .o_next_wr   (next_wr),
       .o_ap_rd_ok  (ap_rd_ok),
       .o_ap_wr_ok  (ap_wr_ok),
       .o_can_preab (can_preab),
@@ -319,6 +322,110 @@ module qz_sched
   end
 
   assign o_write_mode = write_mode_r;
+
+  // Hold back picks that this cycle's candidates would block
+  // A pick made in the cycle of a command that blocks it fails its check and
+  // comes back in the same phase of the next command, so the oldest request
+  // could lose to younger ones forever. The registered candidates are known
+  // at the start of the cycle, so each one that can issue is assumed to issue.
+  logic ccd_l_block;
+  logic ccd_s_block;
+  logic ccd_l_wr_block;
+  logic wtr_l_block;
+  logic wtr_s_block;
+  logic rtw_block;
+  logic rtrs_block;
+  logic rrd_l_block;
+  logic rrd_s_block;
+
+  always_ff @(posedge i_clk) begin
+    ccd_l_block    <= (i_timing.ccd_l > 8'd1);
+    ccd_s_block    <= (i_timing.ccd_s > 8'd1);
+    ccd_l_wr_block <= (i_timing.ccd_l_wr > 8'd1);
+    wtr_l_block    <= (i_timing.wtr_l > 8'd1);
+    wtr_s_block    <= (i_timing.wtr_s > 8'd1);
+    rtw_block      <= (i_timing.rtw > 8'd1);
+    rtrs_block     <= (i_timing.rtrs > 8'd1);
+    rrd_l_block    <= (i_timing.rrd_l > 8'd1);
+    rrd_s_block    <= (i_timing.rrd_s > 8'd1);
+  end
+
+  logic rd_col_pending;
+  logic rmw_col_pending;
+  logic wr_col_pending;
+  logic rd_act_pending;
+  logic wq_act_pending;
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] rd_hold;
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] wr_hold;
+  logic [NUM_RANKS-1:0][NUM_BG-1:0] act_hold;
+
+  assign rd_col_pending = serving && !write_mode_r && i_rd_col_cand.valid && i_rd_credit_ok &&
+      !reserve[bank_of(
+      i_rd_col_cand.addr
+  )];
+  assign rmw_col_pending = serving && i_rmw_col_cand.valid && i_rd_credit_ok && !reserve[bank_of(
+      i_rmw_col_cand.addr
+  )];
+  assign wr_col_pending = serving && write_mode_r && i_wr_col_cand.valid && !reserve[bank_of(
+      i_wr_col_cand.addr
+  )];
+  assign rd_act_pending = serving && (!write_mode_r || i_rd_row_cand.urgent) &&
+      i_rd_row_cand.valid && (i_rd_row_cand.cmd == ROW_ACT);
+  assign wq_act_pending = serving && i_wq_row_cand.valid && (i_wq_row_cand.cmd == ROW_ACT);
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      for (int g = 0; g < NUM_BG; g++) begin
+        logic rd_here;
+        logic rmw_here;
+        logic wr_here;
+        logic rd_same;
+        logic rmw_same;
+        logic wr_same;
+        rd_here = rd_col_pending && (i_rd_col_cand.addr.rank == RANK_W'(r));
+        rmw_here = rmw_col_pending && (i_rmw_col_cand.addr.rank == RANK_W'(r));
+        wr_here = wr_col_pending && (i_wr_col_cand.addr.rank == RANK_W'(r));
+        rd_same = rd_here && (i_rd_col_cand.addr.bg == BG_W'(g));
+        rmw_same = rmw_here && (i_rmw_col_cand.addr.bg == BG_W'(g));
+        wr_same = wr_here && (i_wr_col_cand.addr.bg == BG_W'(g));
+
+        // Reads wait on reads and writes of the rank and on other-rank traffic
+        rd_hold[r][g] = (ccd_l_block && (rd_same || rmw_same)) ||
+            (ccd_s_block && ((rd_here && !rd_same) || (rmw_here && !rmw_same))) ||
+            (wtr_l_block && wr_same) || (wtr_s_block && wr_here && !wr_same) ||
+            (rtrs_block && ((rd_col_pending && !rd_here) || (rmw_col_pending && !rmw_here) ||
+                            (wr_col_pending && !wr_here)));
+
+        // Writes wait on reads of any rank and on writes
+        wr_hold[r][g] = (rtw_block && (rd_col_pending || rmw_col_pending)) ||
+            (ccd_l_wr_block && wr_same) || (ccd_s_block && wr_here && !wr_same) ||
+            (rtrs_block && wr_col_pending && !wr_here);
+
+        // ACTs wait on ACTs of the rank
+        act_hold[r][g] = '0;
+        if (rd_act_pending && (i_rd_row_cand.addr.rank == RANK_W'(r))) begin
+          act_hold[r][g] = (i_rd_row_cand.addr.bg == BG_W'(g)) ? rrd_l_block : rrd_s_block;
+        end
+        if (wq_act_pending && (i_wq_row_cand.addr.rank == RANK_W'(r))) begin
+          act_hold[r][g] = act_hold[r][g] ||
+              ((i_wq_row_cand.addr.bg == BG_W'(g)) ? rrd_l_block : rrd_s_block);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      o_can_act[b] = next_act[b];
+      o_can_rd[b]  = next_rd[b];
+      o_can_wr[b]  = next_wr[b];
+      if (b < NUM_RANKS * BANKS_PER_RANK) begin
+        o_can_act[b] = next_act[b] && !act_hold[b/BANKS_PER_RANK][(b/BANKS_PER_BG)%NUM_BG];
+        o_can_rd[b]  = next_rd[b] && !rd_hold[b/BANKS_PER_RANK][(b/BANKS_PER_BG)%NUM_BG];
+        o_can_wr[b]  = next_wr[b] && !wr_hold[b/BANKS_PER_RANK][(b/BANKS_PER_BG)%NUM_BG];
+      end
+    end
+  end
 
   // Check column candidates
   bank_idx_t rd_col_bank;
