@@ -107,9 +107,9 @@ module qz_bank_timing
   end
 
   // Register the commands of this cycle
-  // The counters take a command one cycle after its issue, so that the long
-  // issue path ends in these registers. Eligibility adds the registered
-  // command back in, and the counters load one less.
+  // Each counter register holds last cycle's count, and last cycle's command
+  // is applied to it combinationally. The issue path then ends in these two
+  // registers rather than in every counter.
   row_issue_t row_prev_r;
   col_issue_t col_prev_r;
 
