@@ -13,7 +13,7 @@
 set -uo pipefail
 
 # Tests whose unit has joined CI, once its own tests pass
-CI_TESTS=("make test-ecc" "make test-sched")
+CI_TESTS=("make test-ecc" "make test-sched" "make test-wq" "make test-phy-if")
 
 here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
 repo=$(git -C "$here" rev-parse --show-toplevel)
