@@ -295,6 +295,9 @@ void Tb::trace(bool in_reset) const {
     std::printf("trace %llu R id %d resp %d last %d user %d data %s\n", now, a.rid, a.rresp, a.rlast, a.ruser,
                 data.c_str());
   }
+  if (apb_pins.psel && apb_pins.penable && apb_pins.pready)
+    std::printf("trace %llu APB %s 0x%03x data 0x%08x%s\n", now, apb_pins.pwrite ? "write" : "read", apb_pins.paddr,
+                apb_pins.pwrite ? apb_pins.pwdata : apb_pins.prdata, apb_pins.pslverr ? " PSLVERR" : "");
   static const char* const kRowNames[] = {"NOP", "ACT", "PRE", "PREsb", "PREab", "REFab", "REFsb", "SRE",
                                           "SRX", "PDE", "PDX", "?11", "?12", "?13", "?14", "?15"};
   for (int s = 0; s < build.num_subch; ++s) {

@@ -82,3 +82,33 @@ TB_TEST(registers) {
   read_line(tb, 0, 0x800);
   tb.drain();
 }
+
+// STATUS.IDLE is set only after the last column command and its write data have left
+TB_TEST(idle_status) {
+  if (!tb.start()) return;
+  no_backpressure(tb);
+  for (int round = 0; round < 8 && !tb.stop_requested(); ++round) {
+    for (int i = 0; i < 8 + 4 * round; ++i) tb.axi.write_line(0, 0xa0000 + 64 * round + i, tb::random_line(tb.rng));
+    if (round % 2) tb.axi.write_bytes(1, (0xa0000 + 64 * round) * 64 + 9, {1, 2, 3});
+    tb.drain();
+    const uint64_t start = tb.cycle;
+    while (!(tb.reg_read(tb::reg::kStatus) & tb::reg::kStatusIdle) && !tb.stop_requested()) {
+      if (tb.cycle - start > 20000) {
+        tb.error("STATUS.IDLE not set within 20000 cycles");
+        return;
+      }
+    }
+    const uint64_t idle_seen = tb.cycle;
+    for (int i = 0; i < 32 && !tb.stop_requested(); ++i) {
+      tb.tick();
+      for (int s = 0; s < tb.build.num_subch; ++s) {
+        const qz::PhyOut& out = tb.phy_pins.out[s];
+        tb.check(!out.col_valid && !out.wrdata_valid,
+                 "subchannel %d: %s %llu cycles after STATUS.IDLE read 1", s,
+                 out.col_valid ? "column command" : "write data",
+                 static_cast<unsigned long long>(tb.cycle - idle_seen));
+      }
+    }
+    tb.progress("idle_status: round %d, STATUS.IDLE at cycle %llu", round, static_cast<unsigned long long>(idle_seen));
+  }
+}
