@@ -329,8 +329,10 @@ module qz_axi_rd
   assign beat_next = (beat_offset & ~line_meta.wrap_mask) |
       (((beat_offset & ~beat_size_mask) + beat_size_mask + 1'b1) & line_meta.wrap_mask);
 
+  // Pop without the reset gate of RVALID. The reorder buffer is reset in the
+  // same cycle, and the reset net stays off its credit path.
   assign r_fire = o_axi_rvalid && i_axi_rready;
-  assign o_line_pop = r_fire && line_done;
+  assign o_line_pop = i_line_valid && i_axi_rready && line_done;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -63,11 +63,11 @@ module qz_rob
   logic       [NUM_ENTRIES-1:0]            back_nxt;
   logic       [NUM_ENTRIES-1:0]            pred_done_r;
   logic       [NUM_ENTRIES-1:0]            pred_done_nxt;
-  logic       [NUM_ENTRIES-1:0]            next_valid_r;
-  logic       [NUM_ENTRIES-1:0]            next_valid_nxt;
+  logic       [NUM_ENTRIES-1:0]            release_r;
+  logic       [NUM_ENTRIES-1:0]            release_nxt;
   logic       [NUM_ENTRIES-1:0]            poison_r;
   logic       [NUM_ENTRIES-1:0]            poison_nxt;
-  logic       [    ENTRY_W-1:0]            next_r            [NUM_ENTRIES];
+  logic       [    ENTRY_W-1:0]            pred_r            [NUM_ENTRIES];
   logic       [   AXI_ID_W-1:0]            id_r              [NUM_ENTRIES];
   logic       [     META_W-1:0]            meta_r            [NUM_ENTRIES];
 
@@ -76,21 +76,38 @@ module qz_rob
   logic       [    NUM_IDS-1:0]            tail_valid_nxt;
   logic       [    ENTRY_W-1:0]            tail_r            [    NUM_IDS];
 
+  logic       [NUM_ENTRIES-1:0]            free_onehot;
+  logic       [   NUM_TAGS-1:0]            free_below;
+  logic       [NUM_ENTRIES-1:0]            alloc_onehot;
   logic       [    ENTRY_W-1:0]            alloc_entry;
   logic       [    ENTRY_W-1:0]            alloc_tail;
   logic                                    alloc_linked;
+  logic       [NUM_ENTRIES-1:0]            ret_onehot;
 
-  logic       [NUM_ENTRIES-1:0]            eligible;
-  logic       [NUM_ENTRIES-1:0]            above_last;
-  logic       [    ENTRY_W-1:0]            last_pick_r;
-  logic                                    pick_any;
-  logic       [    ENTRY_W-1:0]            pick_low;
-  logic                                    pick_high_any;
-  logic       [    ENTRY_W-1:0]            pick_high;
-  logic       [    ENTRY_W-1:0]            pick;
+  // Pick of this cycle, chosen in the last one
+  logic                                    cand_valid_r;
+  logic       [NUM_ENTRIES-1:0]            cand_r;
+  logic       [    ENTRY_W-1:0]            cand_entry;
+  logic       [NUM_ENTRIES-1:0]            cand_above_r;
+  logic       [NUM_ENTRIES-1:0]            prio_r;
   logic                                    pick_fire;
+  logic       [NUM_ENTRIES-1:0]            free_now;
   logic       [    SUBCH_W-1:0]            pick_subch;
   logic       [      TAG_W-1:0]            pick_tag;
+  logic       [   AXI_ID_W-1:0]            pick_id;
+  logic       [     META_W-1:0]            pick_meta;
+  logic                                    pick_poison;
+
+  // Pick of the next cycle
+  logic       [NUM_ENTRIES-1:0]            pred_picked;
+  logic       [NUM_ENTRIES-1:0]            eligible_nxt;
+  logic       [NUM_ENTRIES-1:0]            prio_nxt;
+  logic       [NUM_ENTRIES-1:0]            eligible_prio;
+  logic       [NUM_ENTRIES-1:0]            below_prio;
+  logic       [NUM_ENTRIES-1:0]            below_all;
+  logic                                    prio_any;
+  logic       [NUM_ENTRIES-1:0]            cand_nxt;
+  logic       [NUM_ENTRIES-1:0]            cand_above_nxt;
 
   logic                                    credit_ok;
   logic                                    err_fire;
@@ -116,15 +133,37 @@ module qz_rob
     entry_of = ENTRY_W'({subch, tag});
   endfunction
 
-  // Find a free tag in every subchannel
+  // OR of every bit at or below each position, as a parallel prefix
+  function automatic logic [NUM_ENTRIES-1:0] prefix_or(logic [NUM_ENTRIES-1:0] bits);
+    prefix_or = bits;
+    for (int span = 1; span < NUM_ENTRIES; span = span * 2) begin
+      prefix_or = prefix_or | (prefix_or << span);
+    end
+  endfunction
+
+  // Index of a one-hot vector
+  function automatic logic [ENTRY_W-1:0] index_of(logic [NUM_ENTRIES-1:0] onehot);
+    index_of = '0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (onehot[e]) begin
+        index_of = index_of | ENTRY_W'(e);
+      end
+    end
+  endfunction
+
+  // Find the lowest free tag in every subchannel
   always_comb begin
     free_valid_pad = '0;
     free_tag_pad   = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
-      for (int t = NUM_TAGS - 1; t >= 0; t--) begin
+      free_below = NUM_TAGS'(prefix_or(NUM_ENTRIES'(~busy_r[s*NUM_TAGS+:NUM_TAGS])) << 1);
+      free_onehot[s*NUM_TAGS+:NUM_TAGS] = ~busy_r[s*NUM_TAGS+:NUM_TAGS] & ~free_below;
+      for (int t = 0; t < NUM_TAGS; t++) begin
         if (!busy_r[s*NUM_TAGS+t]) begin
           free_valid_pad[s] = 1'b1;
-          free_tag_pad[s]   = TAG_W'(t);
+        end
+        if (free_onehot[s*NUM_TAGS+t]) begin
+          free_tag_pad[s] = free_tag_pad[s] | TAG_W'(t);
         end
       end
     end
@@ -139,102 +178,115 @@ module qz_rob
   assign out_used = {out_full, out_valid && !out_full} + {1'b0, inflight_r};
   assign credit_ok = (out_used <= 2'd1) || ((out_used == 2'd2) && i_line_pop);
 
-  // Pick the next eligible entry round-robin. Lines of different IDs interleave
-  // line by line in this order, and the beats of one line always leave together.
-  assign eligible = busy_r & back_r & pred_done_r;
-  assign above_last = ~((NUM_ENTRIES'(2) << last_pick_r) - 1'b1);
+  // Read out the registered pick
+  assign pick_fire = cand_valid_r && credit_ok;
+  assign free_now = pick_fire ? cand_r : '0;
+  assign cand_entry = index_of(cand_r);
+  assign {pick_subch, pick_tag} = (SUBCH_W + TAG_W)'(cand_entry);
 
   always_comb begin
-    pick_any = 1'b0;
-    pick_low = '0;
-    pick_high_any = 1'b0;
-    pick_high = '0;
-    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
-      if (eligible[e]) begin
-        pick_any = 1'b1;
-        pick_low = ENTRY_W'(e);
-      end
-      if (eligible[e] && above_last[e]) begin
-        pick_high_any = 1'b1;
-        pick_high = ENTRY_W'(e);
+    pick_id = '0;
+    pick_meta = '0;
+    pick_poison = 1'b0;
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      if (cand_r[e]) begin
+        pick_id = pick_id | id_r[e];
+        pick_meta = pick_meta | meta_r[e];
+        pick_poison = pick_poison | poison_r[e];
       end
     end
   end
 
-  assign pick = pick_high_any ? pick_high : pick_low;
-  assign pick_fire = pick_any && credit_ok;
-  assign {pick_subch, pick_tag} = (SUBCH_W + TAG_W)'(pick);
-
   // A DECERR line waits until its ID has nothing outstanding and takes a cycle
   // with no pick, which keeps the request stage off the RAM read-enable path.
-  assign o_err_ready = !tail_valid_r[i_err_id] && credit_ok && !pick_any;
+  assign o_err_ready = !tail_valid_r[i_err_id] && credit_ok && !cand_valid_r;
   assign err_fire = i_err_valid && o_err_ready;
 
   // Link a new entry behind the tail of its ID
   assign alloc_entry = entry_of(i_alloc_subch, free_tag_pad[i_alloc_subch]);
   assign alloc_tail = tail_r[i_alloc_id];
-  assign alloc_linked = tail_valid_r[i_alloc_id] && !(pick_fire && (pick == alloc_tail));
+  assign alloc_linked = tail_valid_r[i_alloc_id];
 
-  // Update entry state
   always_comb begin
-    busy_nxt = busy_r;
-    back_nxt = back_r;
-    pred_done_nxt = pred_done_r;
-    next_valid_nxt = next_valid_r;
-    poison_nxt = poison_r;
-    tail_valid_nxt = tail_valid_r;
+    alloc_onehot = '0;
+    alloc_onehot[alloc_entry] = i_alloc_valid;
+  end
 
-    // Record returned data
+  // Mark returned data
+  always_comb begin
+    ret_onehot = '0;
+    poison_nxt = poison_r;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       if (i_ret_valid[s]) begin
-        back_nxt[entry_of(SUBCH_W'(s), i_ret[s].tag)]   = 1'b1;
+        ret_onehot[entry_of(SUBCH_W'(s), i_ret[s].tag)] = 1'b1;
         poison_nxt[entry_of(SUBCH_W'(s), i_ret[s].tag)] = i_ret[s].poison;
       end
     end
+  end
 
-    // Free the entry read out and release its successor
-    if (pick_fire) begin
-      busy_nxt[pick] = 1'b0;
-      back_nxt[pick] = 1'b0;
-      if (next_valid_r[pick]) begin
-        pred_done_nxt[next_r[pick]] = 1'b1;
-      end else begin
-        tail_valid_nxt[id_r[pick]] = 1'b0;
-      end
+  // Release the successors of the pick. An entry linked in the cycle in which
+  // its predecessor is read out has no stored predecessor yet, so it compares
+  // the tail that it links behind instead.
+  always_comb begin
+    for (int e = 0; e < NUM_ENTRIES; e++) begin
+      pred_picked[e] = (pred_r[e] == cand_entry);
     end
+    release_nxt = pick_fire ? ((pred_picked & ~alloc_onehot) |
+        (alloc_onehot & {NUM_ENTRIES{alloc_tail == cand_entry}})) : '0;
+  end
 
-    // Allocate
+  // Update entry state
+  always_comb begin
+    busy_nxt = (busy_r & ~free_now) | alloc_onehot;
+    back_nxt = (back_r | ret_onehot) & ~free_now & ~alloc_onehot;
+    pred_done_nxt = ((pred_done_r | release_r) & ~alloc_onehot) |
+        (alloc_onehot & {NUM_ENTRIES{!alloc_linked}});
+    for (int i = 0; i < NUM_IDS; i++) begin
+      tail_valid_nxt[i] = tail_valid_r[i] && !(pick_fire && (tail_r[i] == cand_entry));
+    end
     if (i_alloc_valid) begin
-      busy_nxt[alloc_entry] = 1'b1;
-      back_nxt[alloc_entry] = 1'b0;
-      next_valid_nxt[alloc_entry] = 1'b0;
-      pred_done_nxt[alloc_entry] = !alloc_linked;
       tail_valid_nxt[i_alloc_id] = 1'b1;
-      if (alloc_linked) begin
-        next_valid_nxt[alloc_tail] = 1'b1;
-      end
     end
   end
+
+  // Choose the next pick round-robin from the eligibility of the next cycle,
+  // starting after the last entry read out. Lines of different IDs interleave
+  // line by line in this order, and the beats of one line always leave
+  // together. A new entry is never eligible in its first cycle, so allocation
+  // does not enter the choice and the successor release skips the alloc term.
+  assign eligible_nxt = busy_r & ~free_now & (back_r | ret_onehot) &
+      (pred_done_r | release_r | (pick_fire ? pred_picked : '0));
+  assign prio_nxt = pick_fire ? cand_above_r : prio_r;
+  assign eligible_prio = eligible_nxt & prio_nxt;
+  assign below_prio = prefix_or(eligible_prio) << 1;
+  assign below_all = prefix_or(eligible_nxt) << 1;
+  assign prio_any = |eligible_prio;
+  assign cand_nxt = prio_any ? (eligible_prio & ~below_prio) : (eligible_nxt & ~below_all);
+  assign cand_above_nxt = prio_any ? below_prio : below_all;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r <= '0;
       back_r <= '0;
       pred_done_r <= '0;
-      next_valid_r <= '0;
+      release_r <= '0;
       poison_r <= '0;
       tail_valid_r <= '0;
-      last_pick_r <= '0;
+      cand_valid_r <= 1'b0;
+      cand_r <= '0;
+      cand_above_r <= '0;
+      prio_r <= ~NUM_ENTRIES'(1);
     end else begin
       busy_r <= busy_nxt;
       back_r <= back_nxt;
       pred_done_r <= pred_done_nxt;
-      next_valid_r <= next_valid_nxt;
+      release_r <= release_nxt;
       poison_r <= poison_nxt;
       tail_valid_r <= tail_valid_nxt;
-      if (pick_fire) begin
-        last_pick_r <= pick;
-      end
+      cand_valid_r <= |eligible_nxt;
+      cand_r <= cand_nxt;
+      cand_above_r <= cand_above_nxt;
+      prio_r <= prio_nxt;
     end
   end
 
@@ -243,10 +295,8 @@ module qz_rob
     if (i_alloc_valid) begin
       id_r[alloc_entry]   <= i_alloc_id;
       meta_r[alloc_entry] <= i_alloc_meta;
+      pred_r[alloc_entry] <= alloc_tail;
       tail_r[i_alloc_id]  <= alloc_entry;
-      if (alloc_linked) begin
-        next_r[alloc_tail] <= alloc_entry;
-      end
     end
   end
 
@@ -284,9 +334,9 @@ module qz_rob
       inflight_decerr_r <= 1'b1;
     end else if (pick_fire) begin
       inflight_subch_r <= pick_subch;
-      inflight_id_r <= id_r[pick];
-      inflight_meta_r <= meta_r[pick];
-      inflight_poison_r <= poison_r[pick];
+      inflight_id_r <= pick_id;
+      inflight_meta_r <= pick_meta;
+      inflight_poison_r <= pick_poison;
       inflight_decerr_r <= 1'b0;
     end
   end
@@ -328,6 +378,19 @@ module qz_rob
   assign o_idle = (busy_r == '0) && !inflight_r && !out_valid;
 
 `ifndef SYNTHESIS
+  // Pick recomputed from this cycle's state, for the look-ahead check only
+  logic [NUM_ENTRIES-1:0] eligible_now;
+  logic [NUM_ENTRIES-1:0] check_prio;
+  logic [NUM_ENTRIES-1:0] check_pick;
+
+  assign eligible_now = busy_r & back_r & (pred_done_r | release_r);
+  assign check_prio = eligible_now & prio_r;
+  assign check_pick = (check_prio != '0) ? (check_prio & ~(prefix_or(
+      check_prio
+  ) << 1)) : (eligible_now & ~(prefix_or(
+      eligible_now
+  ) << 1));
+
   // Sequence numbers per ID, for the order check only
   logic [31:0] alloc_seq_r[NUM_IDS];
   logic [31:0] read_seq_r[NUM_IDS];
@@ -345,14 +408,14 @@ module qz_rob
         entry_seq_r[alloc_entry] <= alloc_seq_r[i_alloc_id];
       end
       if (pick_fire) begin
-        read_seq_r[id_r[pick]] <= read_seq_r[id_r[pick]] + 1;
+        read_seq_r[pick_id] <= read_seq_r[pick_id] + 1;
       end
     end
   end
 
   a_read_in_id_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_fire |-> entry_seq_r[pick] == read_seq_r[id_r[pick]])
+      pick_fire |-> entry_seq_r[cand_entry] == read_seq_r[pick_id])
   else $error("line read out of its ID order");
 
   a_err_in_id_order :
@@ -371,13 +434,19 @@ module qz_rob
 
   a_pick_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      pick_fire |-> busy_r[pick] && back_r[pick] && pred_done_r[pick])
+      pick_fire |-> busy_r[cand_entry] && back_r[cand_entry] && eligible_now[cand_entry])
   else $error("entry read before it was eligible");
+
+  a_pick_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cand_valid_r == (eligible_now != '0) && cand_r == check_pick &&
+          (!cand_valid_r || cand_r[cand_entry]))
+  else $error("registered pick differs from the round-robin pick of this cycle");
 
   a_tail_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_alloc_valid && tail_valid_r[i_alloc_id] |-> busy_r[alloc_tail] && !next_valid_r[alloc_tail])
-  else $error("ID tail does not name a live entry");
+      i_alloc_valid && alloc_linked |-> busy_r[alloc_tail] && (id_r[alloc_tail] == i_alloc_id))
+  else $error("ID tail does not name a live entry of the ID");
 
   a_out_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) out_used <= 2'd2)
