@@ -265,6 +265,12 @@ module qz_rq
     o_rd_row_cand.urgent = urgent[row_cand_r.idx];
   end
 
+  // Treat a forwarded line that holds the poison signature as poison, as the
+  // decoder does for the same line read from DRAM
+  logic fwd_ret_poison;
+
+  assign fwd_ret_poison = i_fwd_ret_poison || i_fwd_ret_data == qz_ecc_pkg::ECC_POISON_WORDS;
+
   // Load a forward request only with a skid place held for its line
   assign req_free = !req_valid_r || i_fwd_req_ready;
   assign fwd_load = req_free && (|pick_grant[PICK_FWD]) && (held_r != SKID_FULL || skid_pop);
@@ -299,7 +305,7 @@ module qz_rq
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_fwd_ret_valid),
-      .i_data ({i_fwd_ret_tag, i_fwd_ret_poison, i_fwd_ret_data}),
+      .i_data ({i_fwd_ret_tag, fwd_ret_poison, i_fwd_ret_data}),
       .o_full (skid_full),
       .i_pop  (skid_pop),
       .o_valid(skid_valid),
