@@ -890,8 +890,8 @@ module tb_sched;
       end
 
       // Count column commands in the stream window
-      if (first_run_cycle >= 0 && cycle >= first_run_cycle + STREAM_WARMUP &&
-          cycle < first_run_cycle + STREAM_WARMUP + STREAM_WINDOW && col_issue.valid) begin
+      if (first_run_cycle >= 0 && cycle >= first_run_cycle + longint'(STREAM_WARMUP) &&
+          cycle < first_run_cycle + longint'(STREAM_WARMUP) + longint'(STREAM_WINDOW) && col_issue.valid) begin
         stream_cas++;
       end
 
