@@ -17,6 +17,7 @@ module qz_phy_if
     input  dev_mark_t [NUM_RANKS-1:0] i_dev_mark,
     input  logic                      i_phy_init_done,
     output logic                      o_init_done,
+    output logic                      o_idle,
 
     // Scheduler and write queue
     input  row_issue_t i_row_issue,
@@ -184,22 +185,26 @@ module qz_phy_if
   end
 
   assign o_phy_row_valid = row_cmd_r != ROW_NOP;
-  assign o_phy_row_cmd   = row_cmd_r;
-  assign o_phy_row_rank  = row_rank_r;
-  assign o_phy_row_bg    = row_bg_r;
-  assign o_phy_row_bank  = row_bank_r;
-  assign o_phy_row_row   = row_row_r;
+  assign o_phy_row_cmd = row_cmd_r;
+  assign o_phy_row_rank = row_rank_r;
+  assign o_phy_row_bg = row_bg_r;
+  assign o_phy_row_bank = row_bank_r;
+  assign o_phy_row_row = row_row_r;
   assign o_phy_col_valid = col_valid_r;
-  assign o_phy_col_wr    = col_wr_r;
-  assign o_phy_col_ap    = col_ap_r;
-  assign o_phy_col_rank  = col_rank_r;
-  assign o_phy_col_bg    = col_bg_r;
-  assign o_phy_col_bank  = col_bank_r;
-  assign o_phy_col_col   = col_col_r;
-  assign o_init_done     = i_phy_init_done;
+  assign o_phy_col_wr = col_wr_r;
+  assign o_phy_col_ap = col_ap_r;
+  assign o_phy_col_rank = col_rank_r;
+  assign o_phy_col_bg = col_bg_r;
+  assign o_phy_col_bank = col_bank_r;
+  assign o_phy_col_col = col_col_r;
+  assign o_init_done = i_phy_init_done;
+
+  // Report idle only once the last write data has left for the PHY
+  assign o_idle = !col_valid_r && wr_due_r == '0 && !wr_second_r && wr_count_r == '0
+      && !o_phy_wrdata_valid && rd_count_r == '0;
 
   // Count each WR's age from the cycle it is on the port
-  assign wr_issue        = i_col_issue.valid && i_col_issue.cmd == COL_WR;
+  assign wr_issue = i_col_issue.valid && i_col_issue.cmd == COL_WR;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -9,12 +9,12 @@ module qz_subch
     input logic i_rst_n,
 
     // Configuration
-    input timing_t                    i_timing,
-    input sched_cfg_t                 i_sched_cfg,
-    input logic                       i_enable,
-    input start_mode_e                i_start_mode,
-    input logic                       i_phy_init_done,
-    input dev_mark_t  [NUM_RANKS-1:0] i_dev_mark,
+    input timing_t                     i_timing,
+    input sched_cfg_t                  i_sched_cfg,
+    input logic                        i_enable,
+    input start_mode_e                 i_start_mode,
+    input logic                        i_phy_init_done,
+    input dev_mark_t   [NUM_RANKS-1:0] i_dev_mark,
 
     // Status
     output logic     o_running,
@@ -107,6 +107,7 @@ module qz_subch
   col_issue_t col_issue;
   logic rd_credit_ok;
   logic init_done;
+  logic phy_idle;
   logic wr_data_valid;
   wr_data_t wr_data;
   logic dec_valid;
@@ -114,45 +115,45 @@ module qz_subch
 
   // Read queue
   qz_rq u_rq (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_sched_cfg     (i_sched_cfg),
-      .i_rd_valid      (i_rd_valid),
-      .o_rd_ready      (o_rd_ready),
-      .i_rd_line       (i_rd_line),
-      .o_lookup_valid  (lookup_valid),
-      .o_lookup_addr   (lookup_addr),
-      .i_lookup_hit    (lookup_hit),
-      .i_lookup_slot   (lookup_slot),
-      .i_fwd_ok        (fwd_ok),
-      .o_fwd_req_valid (fwd_req_valid),
-      .i_fwd_req_ready (fwd_req_ready),
-      .o_fwd_req_slot  (fwd_req_slot),
-      .o_fwd_req_tag   (fwd_req_tag),
-      .i_fwd_ret_valid (fwd_ret_valid),
-      .i_fwd_ret_tag   (fwd_ret_tag),
-      .i_fwd_ret_poison(fwd_ret_poison),
-      .i_fwd_ret_data  (fwd_ret_data),
-      .i_bank_state    (bank_state),
-      .i_can_act       (can_act),
-      .i_can_pre       (can_pre),
-      .i_can_rd        (can_rd),
-      .i_bank_has_hit  (bank_has_hit),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_sched_cfg      (i_sched_cfg),
+      .i_rd_valid       (i_rd_valid),
+      .o_rd_ready       (o_rd_ready),
+      .i_rd_line        (i_rd_line),
+      .o_lookup_valid   (lookup_valid),
+      .o_lookup_addr    (lookup_addr),
+      .i_lookup_hit     (lookup_hit),
+      .i_lookup_slot    (lookup_slot),
+      .i_fwd_ok         (fwd_ok),
+      .o_fwd_req_valid  (fwd_req_valid),
+      .i_fwd_req_ready  (fwd_req_ready),
+      .o_fwd_req_slot   (fwd_req_slot),
+      .o_fwd_req_tag    (fwd_req_tag),
+      .i_fwd_ret_valid  (fwd_ret_valid),
+      .i_fwd_ret_tag    (fwd_ret_tag),
+      .i_fwd_ret_poison (fwd_ret_poison),
+      .i_fwd_ret_data   (fwd_ret_data),
+      .i_bank_state     (bank_state),
+      .i_can_act        (can_act),
+      .i_can_pre        (can_pre),
+      .i_can_rd         (can_rd),
+      .i_bank_has_hit   (bank_has_hit),
       .i_row_bcast_valid(row_bcast_valid),
-      .i_row_bcast     (row_bcast),
-      .o_rd_col_cand   (rd_col_cand),
-      .i_rd_col_take   (rd_col_take),
-      .o_rd_row_cand   (rd_row_cand),
-      .i_rd_row_take   (rd_row_take),
-      .o_hit_any       (rq_hit_any),
-      .o_hit_multi     (rq_hit_multi),
-      .o_dram_pending  (rq_dram_reads),
-      .o_starved       (rq_starved),
-      .o_empty         (rq_empty),
-      .i_dec_valid     (dec_valid),
-      .i_dec_line      (dec_line),
-      .o_ret_valid     (o_ret_valid),
-      .o_ret           (o_ret)
+      .i_row_bcast      (row_bcast),
+      .o_rd_col_cand    (rd_col_cand),
+      .i_rd_col_take    (rd_col_take),
+      .o_rd_row_cand    (rd_row_cand),
+      .i_rd_row_take    (rd_row_take),
+      .o_hit_any        (rq_hit_any),
+      .o_hit_multi      (rq_hit_multi),
+      .o_dram_pending   (rq_dram_reads),
+      .o_starved        (rq_starved),
+      .o_empty          (rq_empty),
+      .i_dec_valid      (dec_valid),
+      .i_dec_line       (dec_line),
+      .o_ret_valid      (o_ret_valid),
+      .o_ret            (o_ret)
   );
 
   // Write queue
@@ -256,6 +257,7 @@ module qz_subch
       .i_dev_mark        (i_dev_mark),
       .i_phy_init_done   (i_phy_init_done),
       .o_init_done       (init_done),
+      .o_idle            (phy_idle),
       .i_row_issue       (row_issue),
       .i_col_issue       (col_issue),
       .i_wr_data_valid   (wr_data_valid),
@@ -284,6 +286,6 @@ module qz_subch
       .i_phy_rddata      (i_phy_rddata)
   );
 
-  assign o_idle = rq_empty && wq_empty;
+  assign o_idle = rq_empty && wq_empty && phy_idle;
 
 endmodule
