@@ -95,12 +95,16 @@ RAM read-port priority in ``qz_wq``
 Scheduler and queues
 --------------------
 
-Each queue picks its own candidates with an age matrix, from the eligibility
-vectors that ``qz_bank_timing`` computes for the current cycle. A pick is
+Each queue picks its own candidates with an age matrix, from look-ahead
+eligibility vectors that give the state of the next cycle. A pick is
 registered, so the scheduler sees it one cycle later and checks it again
-against the eligibility of that cycle, which includes every command issued
-before it. A queue excludes its registered candidate from the next pick. A
-candidate that is not taken may be picked again.
+against the exact eligibility of that cycle, which includes every command
+issued before it, so no programmed timing can be violated. A queue excludes
+its registered candidate from the next pick, and keeps an untaken candidate
+while the next pick finds nothing, so a request is never passed over only
+because it was picked in the cycle of a blocking command. A row-hit bit counts
+only while the bank table shows its bank open, because an auto-precharge
+closes a bank without a row broadcast.
 
 .. list-table::
    :header-rows: 1
@@ -205,6 +209,3 @@ RMW read issued in the cycle in which a line write completes the strobes stays
 outstanding, and its data is discarded on return. The read lookup sees the
 queue as it was before the current cycle.
 
-An auto-precharge closes its bank in the bank table at the column command, so
-the queues clear the row-hit bits of that bank on a column command with
-auto-precharge, as they do for a PRE broadcast.
