@@ -4,7 +4,8 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and reported only faults
 they could show with a failing case. A second review of the plan added the
-cases D1 to D6. Each row below gives the failing case in short, its severity,
+cases D1 to D6, and the tests and the synthesis runs found V1 to V6 in
+the design as built. Each row below gives the failing case in short, its severity,
 the fix taken into the design or the specification, and the test or run that
 covers it. A test named in the last column is in the test plan (the testbench
 README); where it does not exist yet, or cannot run because its unit is not
@@ -28,8 +29,9 @@ built, the row says so.
      - Every writer of the write-data RAM passes one in-order read-merge-write
        pipeline with a same-slot bypass into the merge stage. B, forwarding and
        WR read-out use a word only after it has left the pipeline.
-     - Write-queue testbench, merge spacing 0 to 4 with an RMW fill between.
-       Write-queue pipeline model. Top-level test ``same_line_spacing``.
+     - Write-queue testbench case "R1: byte writes at spacings 0..4 around an
+       RMW fill". Write-queue pipeline model. Top-level tests
+       ``same_line_spacing`` and ``order_bypass``.
    * - R2
      - A partial write waits for its RMW read, a read of the line waits for
        the merge, and the scheduler stays in read mode below the watermark. Or
@@ -37,8 +39,8 @@ built, the row says so.
      - high
      - RMW reads are eligible in both directions and urgent when a host read
        waits on the entry. A write-age cap forces write mode.
-     - Top-level tests ``r2_partial_under_reads`` and ``r2_all_partial``, each
-       with a cycle bound.
+     - Top-level tests ``r2_partial_under_reads`` and ``r2_partial_only_queue``,
+       each with a cycle bound.
    * - R3
      - Refresh precharges one bank index bank group by bank group, and host
        ACTs reopen the first banks before REFsb is eligible, so the refresh
@@ -46,8 +48,10 @@ built, the row says so.
      - high
      - A forced refresh reserves its banks until the REF issues. PREsb is in
        the command set.
-     - Scheduler testbench, saturating traffic to one bank index. Top-level
-       test ``r3_refresh_debt``, checked by the device model.
+     - Scheduler testbench, saturating traffic to one bank index with
+       same-bank and then all-bank refresh. Top-level tests
+       ``r3_refresh_samebank`` and ``r3_refresh_allbank``, checked by the
+       device model.
    * - R4
      - A row at the threshold triggers a neighbor refresh on every later ACT,
        because shared counters are never decremented, and the mitigations
@@ -63,8 +67,9 @@ built, the row says so.
      - high
      - Each write entry counts its pending forwards and is freed only when the
        count is zero.
-     - Write-queue testbench, drain with read-backs while the read port is
-       busy. Write-queue pipeline model. Top-level test ``r5_forward_reuse``.
+     - Write-queue testbench case "R5: drain with read-backs while the RAM
+       read port is busy". Both ordering models. Top-level tests
+       ``r5_forward_reuse``, ``order_fwd_count`` and ``order_host_fwd_count``.
    * - R6
      - A mitigation holds a bank when ADR arrives, drain mode runs only writes,
        and a queued write to that bank never issues.
@@ -89,7 +94,7 @@ built, the row says so.
      - Reads that fail during an isolation wait and read again. Full-strobe
        entries are always written. An RMW line still uncorrectable is written
        poisoned with the host bytes.
-     - Poisoned RMW: top-level test ``ecc_rmw_poison``. Isolation part not
+     - Poisoned RMW: top-level test ``ecc_stored_poison``. Isolation part not
        built.
    * - R9
      - A row takes almost the threshold of ACTs before and after a window
@@ -107,14 +112,16 @@ built, the row says so.
      - AXI stays not ready until enable. Enable waits for PHY init complete.
        Read data with no read outstanding is dropped. The resume start mode
        sends SRX and waits tXS.
-     - Top-level tests ``reset_mid_traffic`` and ``resume_start``.
+     - Top-level tests ``reset_mid_traffic`` and ``start_first_cycle``. The
+       resume start mode is covered by the scheduler testbench only. A
+       top-level resume test needs the ADR drain and is not written.
    * - R11
      - With a tag waiting for its predecessor to finish and a registered flag,
        a single-ID sequential stream returns a line every other cycle.
      - high
      - A tag is eligible once its predecessor's last beat has left the RAM,
        and a two-line output FIFO absorbs RREADY.
-     - Top-level tests ``r11_single_id_stream`` and ``perf_seq_read``.
+     - Top-level test ``perf_seq_read`` (one ID, one line per cycle on R).
    * - D1
      - A read of a line with a soft error issues, a full write to the line is
        acknowledged and written, and the recovery of the earlier read restores
@@ -132,9 +139,9 @@ built, the row says so.
      - high
      - A pattern test that fails only at the corrected bit logs a hard
        single-bit fault and releases the data without a mark.
-     - Rule in the specification. Top-level test ``ecc_stuck_cell_no_mark``
-       runs now and checks that no mark is set. The isolation part is not
-       built.
+     - Rule in the specification. Top-level test ``ecc_case_a`` runs now and
+       checks that both lines read back correctly and no mark is set. The
+       isolation part is not built.
    * - D3
      - A line stored poisoned by a check-bit pattern loses the pattern when a
        device of its rank is marked later, and erasure decoding returns wrong
@@ -142,8 +149,8 @@ built, the row says so.
      - high
      - A poisoned line is stored as the valid codeword of a fixed data
        signature, recognized after normal or erasure decoding.
-     - ECC testbench (poison with a dead marked device). Top-level test
-       ``ecc_poison_after_mark``.
+     - ECC testbench (poison with a dead marked device). Top-level tests
+       ``ecc_stored_poison`` and ``ecc_signature_write``.
    * - D4
      - A device dies before it is marked, an ADR drain skips isolation for a
        failed RMW read and writes the line poisoned, destroying bytes that
@@ -171,5 +178,49 @@ built, the row says so.
      - high
      - A slot with an outstanding RMW read is not freed until that read has
        returned and been discarded.
-     - Write-queue testbench case ``late_rmw_fill``. Top-level test
-       ``late_rmw_fill``.
+     - Write-queue testbench, slot 5 case. Both ordering models. Top-level
+       tests ``ecc_case_b``, ``order_rmw_hold`` and ``order_host_rmw_hold``.
+   * - V1
+     - A line whose data equals the poison signature reads as poison from DRAM
+       but as clean data when the read is answered from the write queue.
+     - medium
+     - Forwarded lines are compared with the signature too.
+     - Top-level test ``ecc_signature_write``.
+   * - V2
+     - ``STATUS.IDLE`` rises while the write data of the last WR is still
+       waiting for ``T_WL``, so software that injects faults or changes
+       timings after idle races the last write.
+     - medium
+     - Idle also requires the PHY interface to hold no command, no write data
+       and no outstanding read.
+     - Top-level tests ``idle_status`` and ``ecc_double_bit``.
+   * - V3
+     - The beats of a FIXED write were sent to the write queue one by one, so
+       a concurrent read could see a middle beat's value, which is neither the
+       old nor the new byte.
+     - medium
+     - The beats of a FIXED burst are combined into one line write.
+     - Top-level tests ``fixed_write_combine`` and ``random_mix`` (seed 103).
+   * - V4
+     - An auto-precharge closes a bank without a row broadcast. A read whose
+       row-hit bit stayed set waited for a RD that could not issue and never
+       asked for its ACT, until a refresh cleared the bit.
+     - high
+     - A row-hit bit counts only while the bank table shows the bank open.
+     - Top-level test ``ecc_retry_latency``.
+   * - V5
+     - A queue picked with the eligibility of the current cycle, so after
+       every CAS no candidate was picked in the next cycle and reads issued
+       one every three cycles (66.7% of peak).
+     - high
+     - Look-ahead eligibility for the picks, kept untaken candidates, and the
+       exact check in the issue cycle.
+     - Scheduler testbench case ``read_stream``. Top-level test
+       ``perf_seq_read``.
+   * - V6
+     - The reorder-buffer pick and the scheduler's issue-to-timer path missed
+       3.125 ns in synthesis at the slow corner.
+     - medium
+     - The reorder pick is made one cycle ahead with a parallel-prefix round
+       robin, and issued commands reach the timing counters from registers.
+     - ``make synth-unit`` for ``qz_rob``, ``qz_fe`` and ``qz_sched``.
