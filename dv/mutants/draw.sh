@@ -283,7 +283,9 @@ fi
 
 # Pick an operator for each line and add its row
 echo "# Drawn from commit $commit with seed \"$seed\"$([[ $only == . ]] || echo ", files matching $only")" >>"$table"
-next_id=$((rows + 1))
+# Number new rows after the highest id ever used, so removed rows leave gaps
+last_id=$(awk -F'\t' '/^M[0-9]+\t/ {n = substr($1, 2) + 0; if (n > max) max = n} END {print max + 0}' "$table")
+next_id=$((last_id + 1))
 while read -r key; do
   file=$(awk -F'\t' -v key="$key" '$1 == key {print $2}' "$work/candidates.tsv")
   line=$(awk -F'\t' -v key="$key" '$1 == key {print $3}' "$work/candidates.tsv")
@@ -300,4 +302,4 @@ while read -r key; do
   next_id=$((next_id + 1))
 done < <(cat "$work/drawn_control.txt" "$work/drawn_data.txt")
 
-echo "draw: table has $((next_id - 1)) rows"
+echo "draw: table has $(grep -c '^M[0-9]' "$table") rows"
