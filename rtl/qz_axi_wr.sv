@@ -184,8 +184,10 @@ module qz_axi_wr
     endcase
   end
 
-  // Close the line on its last beat
-  assign closes = last_beat || (aw_head.burst == AXI_BURST_FIXED) ||
+  // Close the line on its last beat. Every beat of a FIXED burst lands in one
+  // line, so the whole burst becomes one line write and a read never sees a
+  // middle beat.
+  assign closes = last_beat ||
       (next_addr[PAGE_W-1:LINE_OFFSET_W] != beat_addr[PAGE_W-1:LINE_OFFSET_W]);
 
   // Lanes selected by address and size
@@ -368,8 +370,8 @@ module qz_axi_wr
 
   a_acc_same_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      w_fire && !closes |-> aw_head.burst != AXI_BURST_FIXED)
-  else $error("FIXED beat merged into a later beat");
+      w_fire && !closes |-> next_addr[PAGE_W-1:LINE_OFFSET_W] == beat_addr[PAGE_W-1:LINE_OFFSET_W])
+  else $error("beats of two lines merged into one line write");
 
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_wr_assert
     a_wr_stable :
