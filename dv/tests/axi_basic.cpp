@@ -186,3 +186,54 @@ TB_TEST(fixed_write_combine) {
   for (auto& model : tb.ddr) model->set_read_latency(8, 2);
   tb.progress("fixed_write_combine: 32 trials done");
 }
+
+// Bank-group hashing: lines land at the hashed bank group and read back
+TB_TEST(map_hash) {
+  tb::StartConfig config;
+  config.bg_hash = true;
+  if (!tb.start(config)) return;
+  no_backpressure(tb);
+
+  // Take lines on rows whose low bits are not zero, so the hash moves them
+  std::vector<uint64_t> lines;
+  std::vector<qz::LineData> data;
+  const uint64_t row_lines = tb.build.num_subch == 2 ? 8192 : 2048;
+  for (int i = 0; i < 48; ++i) {
+    const uint64_t row = 1 + static_cast<uint64_t>(i % 7) + 8 * static_cast<uint64_t>(i / 7);
+    const uint64_t line = row * row_lines + tb.rng() % row_lines;
+    lines.push_back(line);
+    data.push_back(tb::random_line(tb.rng));
+    tb.axi.write_line(i % 4, line, data.back());
+  }
+  tb.drain();
+  tb.wait_idle_status();
+
+  // Find each line's data in the device model at the hashed bank group only
+  int moved = 0;
+  for (size_t i = 0; i < lines.size(); ++i) {
+    const qz::DramAddr hashed = qz::map_line(tb.build, lines[i], true);
+    const qz::DramAddr plain = qz::map_line(tb.build, lines[i], false);
+    tb.check(hashed.bg == (plain.bg ^ (plain.row & 7)), "line 0x%llx: model map disagrees with the rule",
+             static_cast<unsigned long long>(lines[i]));
+    qz::Ddr5Loc loc = tb.loc_of(lines[i]);
+    uint64_t beats[qz::kDdr5BeatsPerBurst];
+    tb.ddr[hashed.subch]->read_raw(loc, beats);
+    for (int beat = 0; beat < qz::kDdr5BeatsPerBurst; ++beat) {
+      uint32_t word = 0;
+      for (int byte = 0; byte < 4; ++byte) word |= static_cast<uint32_t>(data[i][beat * 4 + byte]) << (8 * byte);
+      tb.check(static_cast<uint32_t>(beats[beat]) == word, "line 0x%llx beat %d not at bank group %d",
+               static_cast<unsigned long long>(lines[i]), beat, hashed.bg);
+    }
+    if (hashed.bg != plain.bg) {
+      ++moved;
+      loc.bg = plain.bg;
+      tb.check(!tb.ddr[hashed.subch]->written(loc), "line 0x%llx also written at its unhashed bank group",
+               static_cast<unsigned long long>(lines[i]));
+    }
+  }
+  tb.check(moved > 0, "no line was moved by the hash");
+
+  for (size_t i = 0; i < lines.size(); ++i) read_line(tb, static_cast<int>(i % 4), lines[i]);
+  tb.drain();
+  tb.progress("map_hash: %d of %zu lines moved by the hash, all found and read back", moved, lines.size());
+}
