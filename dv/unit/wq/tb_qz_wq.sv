@@ -215,6 +215,13 @@ module tb_qz_wq;
   int                             writes;
   int                             lookup_tag;
   bit                             old_prev;
+  int                             age_cap;
+  int                             age_cap_prev;
+
+  // Urgency seen on valid candidates, indexed by cause
+  int                             wr_urgency_seen [           2];
+  int                             rmw_urgency_seen[           2];
+  int                             row_urgency_seen[           2] [2];
   bit                             wr_pending;
 
   qz_wq u_dut (
@@ -357,6 +364,12 @@ module tb_qz_wq;
         reports++;
       end
     end
+  endfunction
+
+  // The wait count starts in the cycle after the write is taken, so an entry
+  // written in cycle N counts as aged from cycle N + cap + 2
+  function automatic bit entry_aged(entry_c entry);
+    return cycle - entry.alloc_cycle > age_cap + 1;
   endfunction
 
   // Tie a model entry to the slot the design named for it
@@ -615,8 +628,8 @@ module tb_qz_wq;
       if (entry.state == GONE || entry.issued) continue;
       b = bank_of(entry.addr);
       if (tb_open[b] && tb_row[b] == entry.addr.row) bank_hits[b]++;
-      if (cycle - entry.alloc_cycle > AGE_CAP + 3) old_late = 1'b1;
-      if (cycle - entry.alloc_cycle > AGE_CAP) old_any = 1'b1;
+      if (cycle - entry.alloc_cycle > age_cap_prev + 3) old_late = 1'b1;
+      if (cycle - entry.alloc_cycle > age_cap) old_any = 1'b1;
     end
     for (int i = 0; i < NUM_BANK_IDX; i++) begin
       record(
@@ -624,10 +637,11 @@ module tb_qz_wq;
           "bank %0d hit flags %0d%0d with %0d row hits", i, hit_any[i], hit_multi[i], bank_hits[i]
           ));
     end
-    // The flag is registered, so it follows the entries a cycle late
+    // The flag is registered, so it follows the entries and the cap a cycle late
     record(!aged || old_prev, "aged with no entry past the write-age cap");
     old_prev = old_any;
     record(aged || !old_late, "not aged with an entry past the write-age cap");
+    age_cap_prev = age_cap;
 
     // A forwardable slot belongs to a complete entry
     for (int s = 0; s < WQ_DEPTH; s++) begin
@@ -637,6 +651,12 @@ module tb_qz_wq;
       end
     end
 
+    // Urgency is formed anew in the cycle a candidate is shown, from the
+    // entry's state at the start of that cycle, not at the pick a cycle
+    // earlier. The model holds that state until it takes in this cycle's
+    // events, so a lookup in cycle N makes the entry's candidates urgent from
+    // cycle N + 1, and the last forward accepted in cycle N clears it from
+    // cycle N + 1.
     if (wr_col_cand.valid) begin
       entry = open_of.exists(wr_col_cand.addr) ? open_of[wr_col_cand.addr] : null;
       if (entry == null) begin
@@ -644,12 +664,13 @@ module tb_qz_wq;
       end else begin
         bind_slot(entry, int'(wr_col_cand.idx), "WR candidate");
         record(entry.complete(), $sformatf("WR candidate for incomplete entry %0d", entry.id));
-        // The wait count starts in the cycle after the write is taken
-        record(wr_col_cand.urgent == (cycle - entry.alloc_cycle > AGE_CAP + 1), $sformatf(
-               "WR candidate urgency %0d after %0d cycles",
+        record(wr_col_cand.urgent == entry_aged(entry), $sformatf(
+               "WR candidate urgency %0d after %0d cycles, cap %0d",
                wr_col_cand.urgent,
-               cycle - entry.alloc_cycle
+               cycle - entry.alloc_cycle,
+               age_cap
                ));
+        wr_urgency_seen[entry_aged(entry)]++;
       end
       b = bank_of(wr_col_cand.addr);
       if (tb_open[b]) begin
@@ -670,6 +691,7 @@ module tb_qz_wq;
                rmw_col_cand.urgent,
                entry.fwd_pending
                ));
+        rmw_urgency_seen[entry.fwd_pending!=0]++;
       end
       b = bank_of(rmw_col_cand.addr);
       if (tb_open[b]) begin
@@ -690,6 +712,17 @@ module tb_qz_wq;
           record(entry.complete() || !entry.rmw_out, $sformatf(
                  "row candidate for entry %0d waiting on its read", entry.id));
         end
+
+        // Expect urgency when the entry has aged or a read waits on it
+        record(wq_row_cand.urgent == (entry_aged(entry) || entry.fwd_pending != 0), $sformatf(
+               "row candidate urgency %0d, entry %0d, %0d cycles, cap %0d, %0d reads waiting",
+               wq_row_cand.urgent,
+               entry.id,
+               cycle - entry.alloc_cycle,
+               age_cap,
+               entry.fwd_pending
+               ));
+        row_urgency_seen[entry_aged(entry)][entry.fwd_pending!=0]++;
       end
       record(wq_row_cand.cmd == ROW_ACT || wq_row_cand.cmd == ROW_PRE, "row candidate command");
     end
@@ -1027,6 +1060,13 @@ module tb_qz_wq;
     tb_write_mode = 1'b0;
     hold_rmw      = 1'b0;
     blocked_banks = '0;
+    set_age_cap(AGE_CAP);
+  endtask
+
+  // Set the write-age cap for the design and the model from the next cycle
+  task automatic set_age_cap(int cap);
+    age_cap                 = cap;
+    sched_cfg.write_age_cap = CAP_W'(cap);
   endtask
 
   task automatic quiet();
@@ -1146,7 +1186,8 @@ module tb_qz_wq;
   // Tests
 
   // Random merges, fills, forwards and takes on a few lines
-  task automatic run_random(string name, int cycles, int lines, int write_pct);
+  task automatic run_random(string name, int cycles, int lines, int write_pct,
+                            bit short_caps = 1'b0);
     begin_test(name, cycles + 20000);
     pool.delete();
     for (int i = 0; i < lines; i++) begin
@@ -1160,6 +1201,13 @@ module tb_qz_wq;
       p_rmw_take    = pick(20, 100);
       p_can         = pick(40, 100);
       hold_rmw      = chance(10);
+      // Let entries age in some phases, with rows taken slowly and
+      // forwards held back
+      if (short_caps) begin
+        set_age_cap(chance(70) ? pick(2, 60) : AGE_CAP);
+        p_row_take    = pick(5, 100);
+        fwd_delay_max = pick(1, 80);
+      end
       if (!hold_rmw) begin
         foreach (ret_q[i]) begin
           if (ret_q[i].held) begin
@@ -1408,6 +1456,54 @@ module tb_qz_wq;
     end
   endtask
 
+  // Row candidates that have aged, are awaited by a read, or both, first for
+  // RMW reads and then for WRs
+  task automatic run_urgent_rows();
+    dram_addr_t line_a;
+    dram_addr_t line_b;
+    int cap;
+    begin_test("urgent row candidates: aged, awaited by a read, both", 4000);
+    quiet();
+    pool.delete();
+    cap = 40;
+    set_age_cap(cap);
+    p_can = 100;
+
+    for (int phase = 0; phase < 2; phase++) begin
+      // Open two lines in banks no other entry uses and take none of their commands
+      line_a        = make_addr(1, 2 * phase, 3, 'h620 + phase, 7);
+      line_b        = make_addr(1, 2 * phase + 1, 3, 'h620 + phase, 9);
+      tb_write_mode = phase == 1;
+      hold_rmw      = 1'b1;
+      p_row_take    = 0;
+      p_rmw_take    = 0;
+      p_wr_take     = 0;
+      $display("[%0d]   %s lines, cap %0d", cycle, phase == 0 ? "partial" : "full", cap);
+      wr_q.push_back(make_req(line_a, phase == 0 ? byte_strb(5) : '1, cycle));
+      wr_q.push_back(make_req(line_b, phase == 0 ? byte_strb(6) : '1, cycle));
+      wait_written();
+
+      // Read A well before the cap and hold its forward
+      wait_cycles(cap / 4);
+      lookup_q.push_back(line_a);
+      wait_cycles(2);
+      foreach (fwd_wait_q[i]) fwd_wait_q[i].ready_at = NEVER;
+
+      // Let both lines pass the cap, A with its read still waiting
+      wait_cycles(cap + 20);
+      record(open_entry(line_a) != null && open_entry(line_a).fwd_pending == 1,
+             "read of A not waiting past the cap");
+
+      // Let everything go
+      foreach (fwd_wait_q[i]) fwd_wait_q[i].ready_at = cycle;
+      hold_rmw   = 1'b0;
+      p_row_take = 100;
+      p_rmw_take = 100;
+      p_wr_take  = 100;
+      drain();
+    end
+  endtask
+
   // Reset in mid-traffic, then a write in the first cycle after reset
   task automatic run_reset();
     begin_test("reset in mid-traffic", 20000);
@@ -1439,39 +1535,39 @@ module tb_qz_wq;
     if ($value$plusargs("seed=%d", rng_state)) begin
       if (rng_state == 0) rng_state = SEED;
     end
-    rst_n                   = 1'b0;
-    wr_valid                = 1'b0;
-    wr_line                 = '0;
-    wr_pending              = 1'b0;
-    lookup_valid            = 1'b0;
-    lookup_addr             = '0;
-    fwd_req_valid           = 1'b0;
-    fwd_req_slot            = '0;
-    fwd_req_tag             = '0;
-    fwd_cur                 = null;
-    ret_cur                 = null;
-    bank_state              = '0;
-    can_act                 = '0;
-    can_pre                 = '0;
-    can_rd                  = '0;
-    can_wr                  = '0;
-    bank_has_hit            = '0;
-    row_bcast_valid         = 1'b0;
-    row_bcast               = '0;
-    write_mode              = 1'b0;
-    wr_col_take             = 1'b0;
-    rmw_col_take            = 1'b0;
-    wq_row_take             = 1'b0;
-    dec_valid               = 1'b0;
-    dec_line                = '0;
-    ap_bank                 = -1;
-    sched_cfg               = '0;
-    sched_cfg.write_age_cap = CAP_W'(AGE_CAP);
-    sched_cfg.starve_cap    = CAP_W'(AGE_CAP);
-    test_name               = "reset";
-    test_start              = 0;
-    test_budget             = 1000;
+    rst_n                = 1'b0;
+    wr_valid             = 1'b0;
+    wr_line              = '0;
+    wr_pending           = 1'b0;
+    lookup_valid         = 1'b0;
+    lookup_addr          = '0;
+    fwd_req_valid        = 1'b0;
+    fwd_req_slot         = '0;
+    fwd_req_tag          = '0;
+    fwd_cur              = null;
+    ret_cur              = null;
+    bank_state           = '0;
+    can_act              = '0;
+    can_pre              = '0;
+    can_rd               = '0;
+    can_wr               = '0;
+    bank_has_hit         = '0;
+    row_bcast_valid      = 1'b0;
+    row_bcast            = '0;
+    write_mode           = 1'b0;
+    wr_col_take          = 1'b0;
+    rmw_col_take         = 1'b0;
+    wq_row_take          = 1'b0;
+    dec_valid            = 1'b0;
+    dec_line             = '0;
+    ap_bank              = -1;
+    sched_cfg            = '0;
+    sched_cfg.starve_cap = CAP_W'(AGE_CAP);
+    test_name            = "reset";
+    test_start           = 0;
+    test_budget          = 1000;
     set_defaults();
+    age_cap_prev = age_cap;
     $display("write-queue unit test, seed %08h", rng_state);
 
     reset_all(4);
@@ -1483,7 +1579,24 @@ module tb_qz_wq;
     run_random("random merges on 8 lines", 8000, 8, 70);
     run_random("random merges on 32 lines", 8000, 32, 60);
     run_random("random traffic on 96 lines, full queue", 10000, 96, 90);
+    run_urgent_rows();
+    run_random("random traffic on 32 lines, short write-age caps", 8000, 32, 60, 1'b1);
     run_reset();
+
+    // Check that every cause of urgency was seen on its candidates
+    $display("urgent candidates: WR %0d of %0d, RMW %0d of %0d", wr_urgency_seen[1],
+             wr_urgency_seen[0] + wr_urgency_seen[1], rmw_urgency_seen[1],
+             rmw_urgency_seen[0] + rmw_urgency_seen[1]);
+    $display("row candidates: %0d plain, %0d aged, %0d awaited, %0d both", row_urgency_seen[0][0],
+             row_urgency_seen[1][0], row_urgency_seen[0][1], row_urgency_seen[1][1]);
+    for (int cause = 0; cause < 2; cause++) begin
+      record(wr_urgency_seen[cause] > 0, $sformatf("no WR candidate with urgency %0d", cause));
+      record(rmw_urgency_seen[cause] > 0, $sformatf("no RMW candidate with urgency %0d", cause));
+      for (int awaited = 0; awaited < 2; awaited++) begin
+        record(row_urgency_seen[cause][awaited] > 0, $sformatf(
+               "no row candidate with aged %0d and a read waiting %0d", cause, awaited));
+      end
+    end
 
     $display("%0d writes, %0d WRs, %0d RMW reads, %0d fills, %0d forwards", writes, wr_takes,
              rmw_takes, fills, forwards);
