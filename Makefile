@@ -12,12 +12,14 @@ SEED ?= 1
 
 include tools/tools.mk
 
-TB_BUILD := $(BUILD)/tb
+TB_BUILD ?= $(BUILD)/tb
+TB_SIM_BUILD := $(BUILD)/tb-sim
 TB_RTL_F := $(SIM_F)
+TB_JOBS ?= 4
 include dv/tb/tb.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test mutants model clean \
-        test-hmatrix test-ecc test-phy-if test-wq test-sched test-top
+        test-hmatrix test-ecc test-phy-if test-wq test-sched test-top test-top-verilator tb-build-sim
 
 all: lint elab test
 
@@ -41,7 +43,7 @@ elab:
 
 # Self-checking tests; dv/run_suite.sh runs the targets below and adds up their results
 test:
-	@dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-wq test-sched test-top
+	@dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-wq test-sched tb-selftest test-top test-top-verilator
 
 # Parity-check matrix proof
 $(BUILD)/venv/done:
@@ -65,8 +67,16 @@ test-sched:
 test-phy-if:
 	$(call SIM_RUN,dv/unit/ecc/tb_qz_phy_if.f,tb_qz_phy_if,$(SEED),qz_phy_if)
 
-# Top-level tests on both builds
-test-top: tb-test
+# Top-level tests on both builds, with the harness built by the simulator and
+# by Verilator, which also serves line and branch coverage
+tb-build-sim:
+	@$(MAKE) --no-print-directory TB_BUILD=$(TB_SIM_BUILD) VERILATE="$(SIM_VERILATE)" tb-build
+
+test-top:
+	@$(MAKE) --no-print-directory TB_BUILD=$(TB_SIM_BUILD) VERILATE="$(SIM_VERILATE)" tb-test
+
+test-top-verilator:
+	@$(MAKE) --no-print-directory TB_BUILD=$(BUILD)/tb VERILATE=verilator tb-test
 
 # Mutants of the units whose own tests pass
 mutants:

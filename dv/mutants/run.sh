@@ -13,7 +13,8 @@
 set -uo pipefail
 
 # Tests whose unit has joined CI, once its own tests pass
-CI_TESTS=("make test-ecc" "make test-sched" "make test-wq" "make test-phy-if")
+CI_TESTS=("make test-ecc" "make test-sched" "make test-wq" "make test-phy-if"
+  "top:backpressure" "top:bursts_all" "top:ecc_single_bit" "top:random_mix" "top:registers" "top:strobes")
 
 here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
 repo=$(git -C "$here" rev-parse --show-toplevel)
@@ -109,12 +110,12 @@ run_test() {
       echo 127
       return
     fi
-    if ! (cd "$dir" && timeout "$limit" make --no-print-directory tb-build BUILD="$dir/build" TB_JOBS=1) \
+    if ! (cd "$dir" && timeout "$limit" make --no-print-directory tb-build-sim BUILD="$dir/build" TB_JOBS=1) \
       >"$dir/build.log" 2>&1; then
       echo 200
       return
     fi
-    (cd "$dir" && TB_BUILD="$dir/build/tb" timeout "$limit" dv/tb/run_tests.sh "$dir/test_list.txt") \
+    (cd "$dir" && TB_BUILD="$dir/build/tb-sim" timeout "$limit" dv/tb/run_tests.sh "$dir/test_list.txt") \
       >"$dir/test.log" 2>&1
     status=$?
   else
