@@ -219,6 +219,7 @@ changes.
 
 While ``i_rst_n`` is low, ``o_axi_awready``, ``o_axi_wready``,
 ``o_axi_arready``, ``o_axi_bvalid``, ``o_axi_rvalid``, ``o_apb_pready``,
+``o_apb_pslverr``,
 ``o_phy_row_valid``, ``o_phy_col_valid``, ``o_phy_wrdata_valid`` and
 ``o_adr_done`` are low. APB accepts accesses from the first cycle after reset
 ends. The AXI readies stay low until the controller runs.

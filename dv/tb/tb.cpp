@@ -241,7 +241,7 @@ void Tb::tick() {
   reset_cycles_ = in_reset ? reset_cycles_ + 1 : 0;
   if (reset_cycles_ >= 2) {
     bool any = axi_pins.awready || axi_pins.wready || axi_pins.arready || axi_pins.bvalid || axi_pins.rvalid ||
-               apb_pins.pready || misc.adr_done;
+               apb_pins.pready || apb_pins.pslverr || misc.adr_done;
     for (int s = 0; s < build.num_subch; ++s)
       any = any || phy_pins.out[s].row_valid || phy_pins.out[s].col_valid || phy_pins.out[s].wrdata_valid;
     if (any && !reset_reported_) {
