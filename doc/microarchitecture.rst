@@ -106,6 +106,14 @@ because it was picked in the cycle of a blocking command. A row-hit bit counts
 only while the bank table shows its bank open, because an auto-precharge
 closes a bank without a row broadcast.
 
+A pick runs in one cycle, from the timing counters through the eligibility
+vectors and the age matrix into the candidate registers. To fit the clock, the
+timing unit compares the programmed timings with the idle limits apart from
+the command decode, and no eligibility bit waits on an adder. The busy marks
+of the write-queue merge pipeline are registered, and a queue looks up the bank
+state of its registered candidate with the address held in the candidate,
+which is the entry's own address while the entry is live.
+
 .. list-table::
    :header-rows: 1
 

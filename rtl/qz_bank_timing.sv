@@ -81,6 +81,26 @@ module qz_bank_timing
     wr_r  <= i_timing.wr;
   end
 
+  // Precompute how an auto-precharge load compares with the idle limits
+  // The reopen wait of an auto-precharge is a sum, and adding it up in the
+  // cycle of the check put the adder on the pick path. Each check only needs
+  // to know whether the sum passes one or two, which these flags give.
+  logic  rtp_rp_over1_r;
+  logic  rtp_rp_over2_r;
+  logic  wr_rp_over1_r;
+  logic  wr_rp_over2_r;
+  wait_t ras_need1_r;
+  wait_t ras_need2_r;
+
+  always_ff @(posedge i_clk) begin
+    rtp_rp_over1_r <= (ACT_WAIT_W'(i_timing.rtp) + ACT_WAIT_W'(i_timing.rp) > ACT_WAIT_W'(1));
+    rtp_rp_over2_r <= (ACT_WAIT_W'(i_timing.rtp) + ACT_WAIT_W'(i_timing.rp) > ACT_WAIT_W'(2));
+    wr_rp_over1_r  <= (ACT_WAIT_W'(i_timing.wr) + ACT_WAIT_W'(i_timing.rp) > ACT_WAIT_W'(1));
+    wr_rp_over2_r  <= (ACT_WAIT_W'(i_timing.wr) + ACT_WAIT_W'(i_timing.rp) > ACT_WAIT_W'(2));
+    ras_need1_r    <= (i_timing.rp > wait_t'(1)) ? '0 : wait_t'(2) - i_timing.rp;
+    ras_need2_r    <= (i_timing.rp > wait_t'(2)) ? '0 : wait_t'(3) - i_timing.rp;
+  end
+
   always_ff @(posedge i_clk) begin
     timing_m1_r          <= '0;
     timing_m1_r.rcd      <= minus_one(i_timing.rcd);
@@ -104,6 +124,43 @@ module qz_bank_timing
     timing_m1_r.refsbrd  <= minus_one(i_timing.refsbrd);
     timing_m1_r.xs       <= minus_one(i_timing.xs);
     timing_m1_r.cksre    <= minus_one(i_timing.cksre);
+  end
+
+  // Flag the bank loads that pass the idle limits
+  logic rc_over0_r;
+  logic rc_over1_r;
+  logic rp_over0_r;
+  logic rp_over1_r;
+  logic rfcsb_over0_r;
+  logic rfcsb_over1_r;
+
+  logic rtp_over0_r;
+  logic rtp_over1_r;
+  logic wr_over0_r;
+  logic wr_over1_r;
+  logic rtp_m1_over0_r;
+  logic rtp_m1_over1_r;
+  logic wr_m1_over0_r;
+  logic wr_m1_over1_r;
+
+  always_ff @(posedge i_clk) begin
+    rtp_over0_r    <= (i_timing.rtp > wait_t'(0));
+    rtp_over1_r    <= (i_timing.rtp > wait_t'(1));
+    wr_over0_r     <= (i_timing.wr > wait_t'(0));
+    wr_over1_r     <= (i_timing.wr > wait_t'(1));
+    rtp_m1_over0_r <= (minus_one(i_timing.rtp) > wait_t'(0));
+    rtp_m1_over1_r <= (minus_one(i_timing.rtp) > wait_t'(1));
+    wr_m1_over0_r  <= (minus_one(i_timing.wr) > wait_t'(0));
+    wr_m1_over1_r  <= (minus_one(i_timing.wr) > wait_t'(1));
+  end
+
+  always_ff @(posedge i_clk) begin
+    rc_over0_r    <= (minus_one(i_timing.rc) > wait_t'(0));
+    rc_over1_r    <= (minus_one(i_timing.rc) > wait_t'(1));
+    rp_over0_r    <= (minus_one(i_timing.rp) > wait_t'(0));
+    rp_over1_r    <= (minus_one(i_timing.rp) > wait_t'(1));
+    rfcsb_over0_r <= (minus_one(i_timing.rfcsb) > wait_t'(0));
+    rfcsb_over1_r <= (minus_one(i_timing.rfcsb) > wait_t'(1));
   end
 
   // Register the commands of this cycle
@@ -240,6 +297,13 @@ module qz_bank_timing
     act_wait_t ap_sum;
     act_wait_t ap_reopen;
 
+    // Tell whether the reopen wait of the auto-precharge passes one or two
+    logic ap_over1;
+    logic ap_over2;
+
+    assign ap_over1 = rd_prev ? (rtp_rp_over1_r || (ras_wait_r >= ras_need1_r)) : wr_rp_over1_r;
+    assign ap_over2 = rd_prev ? (rtp_rp_over2_r || (ras_wait_r >= ras_need2_r)) : wr_rp_over2_r;
+
     assign ap_delay = rd_prev ? ((rtp_r > ras_wait_r) ?
         act_wait_t'(rtp_r) : act_wait_t'(ras_wait_r)) : act_wait_t'(wr_r);
     assign ap_sum = ap_delay + act_wait_t'(rp_r);
@@ -303,12 +367,46 @@ module qz_bank_timing
     // Eligibility of this bank in this cycle
     logic col_idle;
 
-    assign act_idle[b] = idle_now(act_wait_r, act_loaded, act_load);
+    // Compare the loads with the idle limits from flags
+    logic act_load_over0;
+    logic act_load_over1;
+
+    always_comb begin
+      act_load_over0 = 1'b0;
+      act_load_over1 = 1'b0;
+      if (act_prev) begin
+        act_load_over0 = rc_over0_r;
+        act_load_over1 = rc_over1_r;
+      end else if (close_pre_r) begin
+        act_load_over0 = rp_over0_r;
+        act_load_over1 = rp_over1_r;
+      end else if (refsb_prev) begin
+        act_load_over0 = rfcsb_over0_r;
+        act_load_over1 = rfcsb_over1_r;
+      end
+      if (ap_prev) begin
+        act_load_over0 = ap_over1;
+        act_load_over1 = ap_over2;
+      end
+    end
+
+    assign act_idle[b] = (act_wait_r <= act_wait_t'(1)) && !(act_loaded && act_load_over0);
+    // Compare the column command's precharge wait with the idle limits
+    logic cas_over0;
+    logic cas_over1;
+
+    always_comb begin
+      cas_over0 = rd_prev ? rtp_m1_over0_r : wr_m1_over0_r;
+      cas_over1 = rd_prev ? rtp_m1_over1_r : wr_m1_over1_r;
+      if (ap_prev) begin
+        cas_over0 = rd_prev ? (rtp_over0_r || (ras_wait_r > wait_t'(0))) : wr_over0_r;
+        cas_over1 = rd_prev ? (rtp_over1_r || (ras_wait_r > wait_t'(1))) : wr_over1_r;
+      end
+    end
+
     assign pre_idle[b] = idle_now(
         act_wait_t'(ras_wait_r), act_prev, act_wait_t'(timing_m1_r.ras)
-    ) && idle_now(
-        act_wait_t'(cas_pre_wait_r), col_prev, cas_load
-    );
+    ) && (cas_pre_wait_r <= wait_t'(1)) && !(col_prev && cas_over0);
     assign col_idle = idle_now(act_wait_t'(col_wait_r), act_prev, act_wait_t'(timing_m1_r.rcd));
 
     assign o_bank_state[b].open = open_r[b];
@@ -324,12 +422,10 @@ module qz_bank_timing
     logic pre_idle_next;
     logic col_idle_next;
 
-    assign act_idle_next = idle_next(act_wait_r, act_loaded, act_load);
+    assign act_idle_next = (act_wait_r <= act_wait_t'(2)) && !(act_loaded && act_load_over1);
     assign pre_idle_next = idle_next(
         act_wait_t'(ras_wait_r), act_prev, act_wait_t'(timing_m1_r.ras)
-    ) && idle_next(
-        act_wait_t'(cas_pre_wait_r), col_prev, cas_load
-    );
+    ) && (cas_pre_wait_r <= wait_t'(2)) && !(col_prev && cas_over1);
     assign col_idle_next = idle_next(
         act_wait_t'(col_wait_r), act_prev, act_wait_t'(timing_m1_r.rcd)
     );

@@ -138,6 +138,62 @@ module qz_rank_timing
     end
   end
 
+  // Compare each timing with the idle limits before the command picks one
+  // The eligibility checks only ask whether a load passes zero or one. Doing
+  // the compares on the timings, in parallel with decoding last cycle's
+  // command, keeps them off the issue path.
+  logic [NUM_BG-1:0] act_over0;
+  logic [NUM_BG-1:0] act_over1;
+  logic [NUM_BG-1:0] rd_over0;
+  logic [NUM_BG-1:0] rd_over1;
+  logic [NUM_BG-1:0] wr_over0;
+  logic [NUM_BG-1:0] wr_over1;
+
+  always_comb begin
+    for (int g = 0; g < NUM_BG; g++) begin
+      logic same_bg_act;
+      logic same_bg_col;
+      same_bg_act = (i_row_prev.bg == BG_W'(g));
+      same_bg_col = (i_col_prev.bg == BG_W'(g));
+      act_over0[g] = same_bg_act ? (i_timing_m1.rrd_l > wait_t'(0)) :
+          (i_timing_m1.rrd_s > wait_t'(0));
+      act_over1[g] = same_bg_act ? (i_timing_m1.rrd_l > wait_t'(1)) :
+          (i_timing_m1.rrd_s > wait_t'(1));
+
+      rd_over0[g] = 1'b0;
+      rd_over1[g] = 1'b0;
+      if (rd_prev_here) begin
+        rd_over0[g] = same_bg_col ? (i_timing_m1.ccd_l > wait_t'(0)) :
+            (i_timing_m1.ccd_s > wait_t'(0));
+        rd_over1[g] = same_bg_col ? (i_timing_m1.ccd_l > wait_t'(1)) :
+            (i_timing_m1.ccd_s > wait_t'(1));
+      end else if (wr_prev_here) begin
+        rd_over0[g] = same_bg_col ? (i_timing_m1.wtr_l > wait_t'(0)) :
+            (i_timing_m1.wtr_s > wait_t'(0));
+        rd_over1[g] = same_bg_col ? (i_timing_m1.wtr_l > wait_t'(1)) :
+            (i_timing_m1.wtr_s > wait_t'(1));
+      end else if (rd_prev_other || wr_prev_other) begin
+        rd_over0[g] = (i_timing_m1.rtrs > wait_t'(0));
+        rd_over1[g] = (i_timing_m1.rtrs > wait_t'(1));
+      end
+
+      wr_over0[g] = 1'b0;
+      wr_over1[g] = 1'b0;
+      if (wr_prev_here) begin
+        wr_over0[g] = same_bg_col ? (i_timing_m1.ccd_l_wr > wait_t'(0)) :
+            (i_timing_m1.ccd_s > wait_t'(0));
+        wr_over1[g] = same_bg_col ? (i_timing_m1.ccd_l_wr > wait_t'(1)) :
+            (i_timing_m1.ccd_s > wait_t'(1));
+      end else if (wr_prev_other) begin
+        wr_over0[g] = (i_timing_m1.rtrs > wait_t'(0));
+        wr_over1[g] = (i_timing_m1.rtrs > wait_t'(1));
+      end else if (rd_prev_here || rd_prev_other) begin
+        wr_over0[g] = (i_timing_m1.rtw > wait_t'(0));
+        wr_over1[g] = (i_timing_m1.rtw > wait_t'(1));
+      end
+    end
+  end
+
   // Shift the four-activate window
   always_comb begin
     for (int k = 0; k < FAW_DEPTH; k++) begin
@@ -215,9 +271,9 @@ module qz_rank_timing
 
   always_comb begin
     for (int g = 0; g < NUM_BG; g++) begin
-      o_act_ok[g] = act_rank_ok && idle_now(act_wait_r[g], act_prev, act_load[g]);
-      o_rd_ok[g]  = o_ready && idle_now(rd_wait_r[g], i_col_prev.valid, rd_load[g]);
-      o_wr_ok[g]  = o_ready && idle_now(wr_wait_r[g], i_col_prev.valid, wr_load[g]);
+      o_act_ok[g] = act_rank_ok && (act_wait_r[g] <= wait_t'(1)) && !(act_prev && act_over0[g]);
+      o_rd_ok[g]  = o_ready && (rd_wait_r[g] <= wait_t'(1)) && !(i_col_prev.valid && rd_over0[g]);
+      o_wr_ok[g]  = o_ready && (wr_wait_r[g] <= wait_t'(1)) && !(i_col_prev.valid && wr_over0[g]);
     end
   end
 
@@ -243,9 +299,11 @@ module qz_rank_timing
 
   always_comb begin
     for (int g = 0; g < NUM_BG; g++) begin
-      o_act_next[g] = act_rank_next && idle_next(act_wait_r[g], act_prev, act_load[g]);
-      o_rd_next[g]  = o_ready_next && idle_next(rd_wait_r[g], i_col_prev.valid, rd_load[g]);
-      o_wr_next[g]  = o_ready_next && idle_next(wr_wait_r[g], i_col_prev.valid, wr_load[g]);
+      o_act_next[g] = act_rank_next && (act_wait_r[g] <= wait_t'(2)) && !(act_prev && act_over1[g]);
+      o_rd_next[g] = o_ready_next && (rd_wait_r[g] <= wait_t'(2)) &&
+          !(i_col_prev.valid && rd_over1[g]);
+      o_wr_next[g] = o_ready_next && (wr_wait_r[g] <= wait_t'(2)) &&
+          !(i_col_prev.valid && wr_over1[g]);
     end
   end
 

@@ -255,13 +255,28 @@ module qz_rq
   end
 
   // Withdraw a candidate that a row command has overtaken, and give its urgency now
+  // The bank state is looked up with the address held in the candidate, which
+  // is the entry's own address while the entry is pending. This keeps the
+  // per-entry bank lookups off the path into the scheduler.
+  logic col_cand_open;
+  logic row_cand_open;
+
+  assign col_cand_open = i_bank_state[{
+    col_cand_r.addr.rank, col_cand_r.addr.bg, col_cand_r.addr.bank
+  }].open;
+  assign row_cand_open = i_bank_state[{
+    row_cand_r.addr.rank, row_cand_r.addr.bg, row_cand_r.addr.bank
+  }].open;
+
   always_comb begin
     o_rd_col_cand = col_cand_r;
-    o_rd_col_cand.valid = col_cand_r.valid && hit_pending[col_cand_r.idx];
+    o_rd_col_cand.valid = col_cand_r.valid && pending_r[col_cand_r.idx]
+        && row_hit[col_cand_r.idx] && col_cand_open;
     o_rd_col_cand.urgent = urgent[col_cand_r.idx];
     o_rd_row_cand = row_cand_r;
     o_rd_row_cand.valid  = row_cand_r.valid && pending_r[row_cand_r.idx]
-        && !hit_eff[row_cand_r.idx] && (row_cand_r.cmd == ROW_PRE) == bank_open[row_cand_r.idx];
+        && !(row_hit[row_cand_r.idx] && row_cand_open)
+        && (row_cand_r.cmd == ROW_PRE) == row_cand_open;
     o_rd_row_cand.urgent = urgent[row_cand_r.idx];
   end
 
@@ -508,6 +523,16 @@ module qz_rq
       pending_r
   ))
   else $error("DRAM-bound count differs from the pending entries");
+
+  a_col_cand_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      col_cand_r.valid && pending_r[col_cand_r.idx] |-> col_cand_r.addr == addr_r[col_cand_r.idx])
+  else $error("column candidate address differs from its entry");
+
+  a_row_cand_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_cand_r.valid && pending_r[row_cand_r.idx] |-> row_cand_r.addr == addr_r[row_cand_r.idx])
+  else $error("row candidate address differs from its entry");
 
   a_pending_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & ~valid_r) == '0)

@@ -131,6 +131,7 @@ module qz_wq
   logic       [      DEPTH-1:0]            aged;
   logic       [      DEPTH-1:0]            fwd_pend;
   logic       [      DEPTH-1:0]            busy;
+  logic                                    wr_cand_busy;
   logic       [      DEPTH-1:0]            row_hit;
   logic       [      DEPTH-1:0]            bank_open;
   logic       [      DEPTH-1:0]            hit_eff;
@@ -319,6 +320,8 @@ module qz_wq
       .i_op_mask       (op_mask),
       .i_op_data       (op_data),
       .o_busy          (busy),
+      .i_query_slot    (wr_cand_r.idx),
+      .o_query_busy    (wr_cand_busy),
       .i_rdout_valid   (rdout_valid_r),
       .i_rdout_slot    (rdout_slot_r),
       .i_rdout_poison  (poison_r[rdout_slot_r]),
@@ -549,18 +552,41 @@ module qz_wq
   end
 
   // Hold back a candidate that changed since its pick, and give its urgency now
+  // The bank state is looked up with the address held in the candidate, which
+  // is the entry's own address while the entry is live. This keeps the
+  // per-entry bank lookups off the path into the scheduler.
+  logic wr_cand_open;
+  logic rmw_cand_open;
+  logic row_cand_open;
+  logic row_cand_hit;
+
+  assign wr_cand_open = i_bank_state[{
+    wr_cand_r.addr.rank, wr_cand_r.addr.bg, wr_cand_r.addr.bank
+  }].open;
+  assign rmw_cand_open = i_bank_state[{
+    rmw_cand_r.addr.rank, rmw_cand_r.addr.bg, rmw_cand_r.addr.bank
+  }].open;
+  assign row_cand_open = i_bank_state[{
+    row_cand_r.addr.rank, row_cand_r.addr.bg, row_cand_r.addr.bank
+  }].open;
+  assign row_cand_hit = row_hit[row_cand_r.idx] && row_cand_open;
+
   always_comb begin
     o_wr_col_cand = wr_cand_r;
-    o_wr_col_cand.valid = wr_cand_r.valid && !busy[wr_cand_r.idx] && hit_eff[wr_cand_r.idx];
+    o_wr_col_cand.valid = wr_cand_r.valid && valid_r[wr_cand_r.idx] && !issued_r[wr_cand_r.idx]
+        && !wr_cand_busy && row_hit[wr_cand_r.idx] && wr_cand_open;
     o_wr_col_cand.urgent = aged[wr_cand_r.idx];
     o_rmw_col_cand = rmw_cand_r;
-    o_rmw_col_cand.valid = rmw_cand_r.valid && needs_rmw[rmw_cand_r.idx] && hit_eff[rmw_cand_r.idx];
+    o_rmw_col_cand.valid = rmw_cand_r.valid && needs_rmw[rmw_cand_r.idx]
+        && row_hit[rmw_cand_r.idx] && rmw_cand_open;
     o_rmw_col_cand.urgent = fwd_pend[rmw_cand_r.idx];
     o_wq_row_cand = row_cand_r;
     o_wq_row_cand.urgent = aged[row_cand_r.idx] || fwd_pend[row_cand_r.idx];
-    o_wq_row_cand.valid  = row_cand_r.valid && row_need[row_cand_r.idx]
+    o_wq_row_cand.valid = row_cand_r.valid && valid_r[row_cand_r.idx]
+        && !issued_r[row_cand_r.idx] && !row_cand_hit
+        && (complete[row_cand_r.idx] || needs_rmw[row_cand_r.idx])
         && (i_write_mode || needs_rmw[row_cand_r.idx])
-        && (row_cand_r.cmd == ROW_PRE) == bank_open[row_cand_r.idx];
+        && (row_cand_r.cmd == ROW_PRE) == row_cand_open;
   end
 
   // Status
@@ -588,6 +614,27 @@ module qz_wq
   );
 
 `ifndef SYNTHESIS
+  // Candidates
+  a_wr_cand_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_cand_r.valid |-> wr_cand_busy == busy[wr_cand_r.idx])
+  else $error("busy check of the write candidate differs from the busy marks");
+
+  a_wr_cand_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_cand_r.valid && valid_r[wr_cand_r.idx] |-> wr_cand_r.addr == addr_r[wr_cand_r.idx])
+  else $error("write candidate address differs from its entry");
+
+  a_rmw_cand_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rmw_cand_r.valid && valid_r[rmw_cand_r.idx] |-> rmw_cand_r.addr == addr_r[rmw_cand_r.idx])
+  else $error("RMW candidate address differs from its entry");
+
+  a_row_cand_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_cand_r.valid && valid_r[row_cand_r.idx] |-> row_cand_r.addr == addr_r[row_cand_r.idx])
+  else $error("row candidate address differs from its entry");
+
   // Handshakes
   a_wr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

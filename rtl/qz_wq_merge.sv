@@ -14,6 +14,8 @@ module qz_wq_merge
     input  line_strb_t                i_op_mask,
     input  line_data_t                i_op_data,
     output logic       [WQ_DEPTH-1:0] o_busy,
+    input  logic       [WQ_IDX_W-1:0] i_query_slot,
+    output logic                      o_query_busy,
 
     // WR data read-out
     input  logic                    i_rdout_valid,
@@ -186,12 +188,36 @@ module qz_wq_merge
   end
 
   // Mark slots with an operation not yet written
+  // The marks are registered from the stages' next contents, because the
+  // candidate checks of both queues read them early in the cycle.
+  logic [WQ_DEPTH-1:0] busy_r;
+  logic [WQ_DEPTH-1:0] busy_nxt;
+
   always_comb begin
-    o_busy = '0;
-    if (s0_valid_r) o_busy[s0_slot_r] = 1'b1;
-    if (s1_valid_r) o_busy[s1_slot_r] = 1'b1;
-    if (s2_valid_r) o_busy[s2_slot_r] = 1'b1;
+    busy_nxt = '0;
+    if (o_op_ready) begin
+      if (i_op_valid) busy_nxt[i_op_slot] = 1'b1;
+    end else if (s0_valid_r) begin
+      busy_nxt[s0_slot_r] = 1'b1;
+    end
+    if (s0_advance) busy_nxt[s0_slot_r] = 1'b1;
+    if (s1_valid_r) busy_nxt[s1_slot_r] = 1'b1;
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+    end else begin
+      busy_r <= busy_nxt;
+    end
+  end
+
+  assign o_busy = busy_r;
+
+  // Compare the queried slot with stage 0 only
+  // The slot queried is the WR candidate's, which was not busy when it was
+  // picked or kept in the last cycle, so it cannot sit in a later stage.
+  assign o_query_busy = s0_valid_r && (s0_slot_r == i_query_slot);
 
   qz_ram_1r1w #(
       .DEPTH(WQ_DEPTH),
@@ -238,6 +264,13 @@ module qz_wq_merge
   a_op_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_valid |-> o_op_ready)
   else $error("merge operation offered while stage 0 stalls");
+
+  a_busy_marks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_busy == ((s0_valid_r ? (WQ_DEPTH'(1) << s0_slot_r) : '0) |
+                 (s1_valid_r ? (WQ_DEPTH'(1) << s1_slot_r) : '0) |
+                 (s2_valid_r ? (WQ_DEPTH'(1) << s2_slot_r) : '0)))
+  else $error("busy marks differ from the pipeline stages");
 
   a_rdout_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rdout_valid |-> !o_busy[i_rdout_slot])
