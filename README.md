@@ -90,8 +90,8 @@ installed by `make test` into a virtual environment in `build/`.
 | Sequential 64-byte reads, data-bus efficiency | 90% | 100.0% | 97.6% | `make test` (`perf_seq_read`) |
 | Random reads across all banks, data-bus efficiency | 60% | 94.9% | 95.2% | `make test` (`perf_rand_read`) |
 | Top-level tests | all pass | 75 passed, 0 failed (both builds together) | | `make test` (`test-top`) |
-| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | -314.4 ps, 529,822 cells | see `syn/README.rst` | `make synth-large` |
-| Same run, synthesis estimate with layout effects | 0 ps or more | +11 ps | | `make synth-large` |
+| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | -12.4 ps, 538,357 cells | see `syn/README.rst` | `make synth-large` |
+| Same run, synthesis estimate with layout effects | 0 ps or more | +24 ps | | `make synth-large` |
 | Write queue laid out to routing, setup and hold slack | 0 ps or more | +291.9 ps and +18.3 ps | | `make pnr PNR_UNIT=qz_wq` |
 | Protocol models | all pass | 7 passed, 0 failed | | `make model` |
 
@@ -109,7 +109,7 @@ and the row-hammer tracker are not built.
 | ADR drain not built | `i_adr_req` only stops the acceptance of new requests, and `o_adr_done` never rises. Review findings R6 and D4 wait for it. |
 | Row-hammer tracker not built | No neighbor refresh is issued and the tracker registers have no effect. Review findings R4, R9 and D5 wait for it. |
 | Patrol scrub and power-down not built | `SCRUB_INTERVAL` and `PD_IDLE` have no effect. SRE, PDE and PDX are never issued, so mutant M12 is waived. |
-| Timing at 320 MHz | The whole large build misses 3.125 ns by 314.4 ps in synthesis with ideal clocks (`make synth-large`), on the loop from the bank timers through the look-ahead eligibility to the queue picks. The synthesis estimate with layout effects meets the clock. |
+| Timing at 320 MHz | After two rounds of fixes the whole large build misses 3.125 ns by 12.4 ps in synthesis with ideal clocks (`make synth-large`), on one path of the reorder buffer (output FIFO read pointer to the pick candidate, 50 cells deep). The synthesis estimate with layout effects meets the clock with 24 ps to spare. |
 | Resume start mode at the top level | Covered by the scheduler testbench only. A top-level test needs the ADR drain. |
 | Refresh pull-in | Right after enable the controller pulls in refreshes while writes are already queued, which costs bandwidth at start-up. |
 | Coverage, formal proofs, equivalence of netlists, gate-level test | Not run yet. The harness builds with Verilator for line and branch coverage, but no coverage target or threshold exists. |
