@@ -218,9 +218,13 @@ built, the row says so.
      - Scheduler testbench case ``read_stream``. Top-level test
        ``perf_seq_read``.
    * - V6
-     - The reorder-buffer pick and the scheduler's issue-to-timer path missed
-       3.125 ns in synthesis at the slow corner.
+     - The reorder-buffer pick, the scheduler's issue-to-timer path and the
+       loop from the bank timers to the queue picks missed 3.125 ns in
+       synthesis at the slow corner.
      - medium
      - The reorder pick is made one cycle ahead with a parallel-prefix round
-       robin, and issued commands reach the timing counters from registers.
-     - ``make synth-unit`` for ``qz_rob``, ``qz_fe`` and ``qz_sched``.
+       robin, issued commands reach the timing counters from registers, and
+       the timing arithmetic and per-entry bank lookups left the pick path.
+     - ``make synth-unit`` for ``qz_rob``, ``qz_fe`` and ``qz_sched``, and
+       ``make synth-large``, which still misses by 12.4 ps on one
+       reorder-buffer path (a known issue).
