@@ -78,24 +78,24 @@ module qz_dmc
     output logic o_adr_done,
 
     // PHY
-    input  logic                                      i_phy_init_done,
-    output logic [NUM_SUBCH-1:0]                      o_phy_row_valid,
-    output logic [NUM_SUBCH-1:0][               3:0] o_phy_row_cmd,
-    output logic [NUM_SUBCH-1:0][        RANK_W-1:0] o_phy_row_rank,
-    output logic [NUM_SUBCH-1:0][          BG_W-1:0] o_phy_row_bg,
-    output logic [NUM_SUBCH-1:0][        BANK_W-1:0] o_phy_row_bank,
-    output logic [NUM_SUBCH-1:0][         ROW_W-1:0] o_phy_row_row,
-    output logic [NUM_SUBCH-1:0]                      o_phy_col_valid,
-    output logic [NUM_SUBCH-1:0]                      o_phy_col_wr,
-    output logic [NUM_SUBCH-1:0]                      o_phy_col_ap,
-    output logic [NUM_SUBCH-1:0][        RANK_W-1:0] o_phy_col_rank,
-    output logic [NUM_SUBCH-1:0][          BG_W-1:0] o_phy_col_bg,
-    output logic [NUM_SUBCH-1:0][        BANK_W-1:0] o_phy_col_bank,
-    output logic [NUM_SUBCH-1:0][         COL_W-1:0] o_phy_col_col,
-    output logic [NUM_SUBCH-1:0]                      o_phy_wrdata_valid,
-    output logic [NUM_SUBCH-1:0][    PHY_DATA_W-1:0] o_phy_wrdata,
-    input  logic [NUM_SUBCH-1:0]                      i_phy_rddata_valid,
-    input  logic [NUM_SUBCH-1:0][    PHY_DATA_W-1:0] i_phy_rddata
+    input  logic                                 i_phy_init_done,
+    output logic [NUM_SUBCH-1:0]                 o_phy_row_valid,
+    output logic [NUM_SUBCH-1:0][           3:0] o_phy_row_cmd,
+    output logic [NUM_SUBCH-1:0][    RANK_W-1:0] o_phy_row_rank,
+    output logic [NUM_SUBCH-1:0][      BG_W-1:0] o_phy_row_bg,
+    output logic [NUM_SUBCH-1:0][    BANK_W-1:0] o_phy_row_bank,
+    output logic [NUM_SUBCH-1:0][     ROW_W-1:0] o_phy_row_row,
+    output logic [NUM_SUBCH-1:0]                 o_phy_col_valid,
+    output logic [NUM_SUBCH-1:0]                 o_phy_col_wr,
+    output logic [NUM_SUBCH-1:0]                 o_phy_col_ap,
+    output logic [NUM_SUBCH-1:0][    RANK_W-1:0] o_phy_col_rank,
+    output logic [NUM_SUBCH-1:0][      BG_W-1:0] o_phy_col_bg,
+    output logic [NUM_SUBCH-1:0][    BANK_W-1:0] o_phy_col_bank,
+    output logic [NUM_SUBCH-1:0][     COL_W-1:0] o_phy_col_col,
+    output logic [NUM_SUBCH-1:0]                 o_phy_wrdata_valid,
+    output logic [NUM_SUBCH-1:0][PHY_DATA_W-1:0] o_phy_wrdata,
+    input  logic [NUM_SUBCH-1:0]                 i_phy_rddata_valid,
+    input  logic [NUM_SUBCH-1:0][PHY_DATA_W-1:0] i_phy_rddata
 );
 
   // Configuration
@@ -157,33 +157,33 @@ module qz_dmc
       .AXI_DATA_W(AXI_DATA_W),
       .AXI_ID_W  (AXI_ID_W)
   ) u_regs (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_apb_psel    (i_apb_psel),
-      .i_apb_penable (i_apb_penable),
-      .i_apb_pwrite  (i_apb_pwrite),
-      .i_apb_paddr   (i_apb_paddr),
-      .i_apb_pwdata  (i_apb_pwdata),
-      .o_apb_pready  (o_apb_pready),
-      .o_apb_prdata  (o_apb_prdata),
-      .o_apb_pslverr (o_apb_pslverr),
-      .o_timing      (timing),
-      .o_sched_cfg   (sched_cfg),
-      .o_map_cfg     (map_cfg),
-      .o_enable      (enable),
-      .o_start_mode  (start_mode),
-      .o_dev_mark    (dev_mark),
-      .o_pd_idle     (pd_idle),
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_apb_psel      (i_apb_psel),
+      .i_apb_penable   (i_apb_penable),
+      .i_apb_pwrite    (i_apb_pwrite),
+      .i_apb_paddr     (i_apb_paddr),
+      .i_apb_pwdata    (i_apb_pwdata),
+      .o_apb_pready    (o_apb_pready),
+      .o_apb_prdata    (o_apb_prdata),
+      .o_apb_pslverr   (o_apb_pslverr),
+      .o_timing        (timing),
+      .o_sched_cfg     (sched_cfg),
+      .o_map_cfg       (map_cfg),
+      .o_enable        (enable),
+      .o_start_mode    (start_mode),
+      .o_dev_mark      (dev_mark),
+      .o_pd_idle       (pd_idle),
       .o_scrub_interval(scrub_interval),
-      .o_rh_threshold(rh_threshold),
-      .o_rh_window   (rh_window),
-      .o_rh_remap    (rh_remap),
-      .i_status      (status),
-      .i_log_valid   (log_valid),
-      .i_log_rec     (log_rec),
-      .i_persist_line(persist_lines),
-      .i_adr_done    (o_adr_done),
-      .o_irq         (o_irq)
+      .o_rh_threshold  (rh_threshold),
+      .o_rh_window     (rh_window),
+      .o_rh_remap      (rh_remap),
+      .i_status        (status),
+      .i_log_valid     (log_valid),
+      .i_log_rec       (log_rec),
+      .i_persist_line  (persist_lines),
+      .i_adr_done      (o_adr_done),
+      .o_irq           (o_irq)
   );
 
   // Count persistent lines once, on the first subchannel's input
@@ -311,5 +311,19 @@ module qz_dmc
         .i_phy_rddata      (i_phy_rddata[subch])
     );
   end
+
+`ifndef SYNTHESIS
+  // No new AXI request is accepted while acceptance is off
+  a_no_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fe_accept && $past(
+      !fe_accept
+  ) |-> !o_axi_awready && !o_axi_arready)
+  else $error("AW or AR ready while the controller does not accept requests");
+
+  // Idle status only with every subchannel idle
+  a_idle_subch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) status.idle |-> &subch_idle)
+  else $error("idle status with a busy subchannel");
+`endif
 
 endmodule

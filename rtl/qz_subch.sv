@@ -288,4 +288,12 @@ module qz_subch
 
   assign o_idle = rq_empty && wq_empty && phy_idle;
 
+`ifndef SYNTHESIS
+  // Nothing moves on the PHY ports of an idle subchannel
+  a_idle_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_idle |-> !o_phy_col_valid && !o_phy_wrdata_valid)
+  else $error("subchannel idle with a column command or write data on the port");
+`endif
+
 endmodule
