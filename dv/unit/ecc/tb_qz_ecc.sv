@@ -86,43 +86,7 @@ module tb_qz_ecc;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // Random numbers, identical in every simulator
-  function automatic int unsigned next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic line_data_t random_line();
-    line_data_t data;
-    for (int k = 0; k < BEATS_PER_LINE; k++) begin
-      data[k*BEAT_DATA_BITS+:BEAT_DATA_BITS] = next_random();
-    end
-    return data;
-  endfunction
-
-  function automatic line_data_t poison_line();
-    line_data_t data;
-    for (int k = 0; k < BEATS_PER_LINE; k++) begin
-      data[k*BEAT_DATA_BITS+:BEAT_DATA_BITS] = 32'h9e37_79b9 * (k + 1);
-    end
-    return data;
-  endfunction
-
-  // Encode with the model
-  function automatic raw_line_t encode_line(line_data_t data);
-    raw_line_t beats;
-    for (int k = 0; k < BEATS_PER_LINE; k++) begin
-      logic [BEAT_DATA_BITS-1:0] word;
-      int check;
-      word  = data[k*BEAT_DATA_BITS+:BEAT_DATA_BITS];
-      check = ecc_model_check_bits(int'(word));
-      sanity(check < (1 << BEAT_CHECK_BITS), "model check bits out of range");
-      beats[k*BEAT_BITS+:BEAT_BITS] = {check[BEAT_CHECK_BITS-1:0], word};
-    end
-    return beats;
-  endfunction
+  `include "tb_ecc_common.svh"
 
   function automatic raw_line_t beat_error(int beat, logic [BEAT_BITS-1:0] pattern);
     raw_line_t error;
@@ -151,13 +115,6 @@ module tb_qz_ecc;
         $display("MISMATCH %s", what);
         reports++;
       end
-    end
-  endfunction
-
-  // Count only the failures of model sanity checks
-  function automatic void sanity(bit ok, string what);
-    if (!ok) begin
-      record(1'b0, what);
     end
   endfunction
 

@@ -1,3 +1,4 @@
++incdir+dv/unit/ecc
 rtl/qz_pkg.sv
 rtl/qz_ecc_pkg.sv
 rtl/qz_ecc_enc.sv

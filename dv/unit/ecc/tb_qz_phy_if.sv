@@ -67,6 +67,7 @@ module tb_qz_phy_if;
   dev_mark_t   [ NUM_RANKS-1:0] dev_mark;
   logic                         phy_init_done;
   logic                         init_done;
+  logic                         phy_idle;
   row_issue_t                   row_issue;
   col_issue_t                   col_issue;
   logic                         wr_data_valid;
@@ -132,6 +133,7 @@ module tb_qz_phy_if;
       .i_dev_mark        (dev_mark),
       .i_phy_init_done   (phy_init_done),
       .o_init_done       (init_done),
+      .o_idle            (phy_idle),
       .i_row_issue       (row_issue),
       .i_col_issue       (col_issue),
       .i_wr_data_valid   (wr_data_valid),
@@ -163,44 +165,7 @@ module tb_qz_phy_if;
   initial clk = 1'b0;
   always #1 clk = ~clk;
 
-  // Random numbers, identical in every simulator
-  function automatic int unsigned next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-
-  function automatic line_data_t random_line();
-    line_data_t data;
-    for (int k = 0; k < BEATS_PER_LINE; k++) begin
-      data[k*BEAT_DATA_BITS+:BEAT_DATA_BITS] = next_random();
-    end
-    return data;
-  endfunction
-
-  function automatic line_data_t poison_line();
-    line_data_t data;
-    for (int k = 0; k < BEATS_PER_LINE; k++) begin
-      data[k*BEAT_DATA_BITS+:BEAT_DATA_BITS] = 32'h9e37_79b9 * (k + 1);
-    end
-    return data;
-  endfunction
-
-  function automatic raw_line_t encode_line(line_data_t data);
-    raw_line_t beats;
-    for (int k = 0; k < BEATS_PER_LINE; k++) begin
-      logic [BEAT_DATA_BITS-1:0] word;
-      int check;
-      word  = data[k*BEAT_DATA_BITS+:BEAT_DATA_BITS];
-      check = ecc_model_check_bits(int'(word));
-      if (check >= (1 << BEAT_CHECK_BITS)) begin
-        record(1'b0, "model check bits out of range");
-      end
-      beats[k*BEAT_BITS+:BEAT_BITS] = {check[BEAT_CHECK_BITS-1:0], word};
-    end
-    return beats;
-  endfunction
+  `include "tb_ecc_common.svh"
 
   function automatic void record(bit ok, string what);
     if (ok) begin
