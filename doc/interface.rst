@@ -10,9 +10,9 @@ column, queued, scheduled under the programmed DRAM timings and checked by a
 (40,32) SECDED code on the way back.
 
 This document specifies what you see at the ports and registers. It is the
-reference for the testbench and the reference model. Where a rule is marked
-*not built*, the current RTL does not implement it yet and the known-issues
-list of the README says so. The rule is still part of the specification.
+reference for the testbench and the reference model. Where the RTL does not
+meet a rule yet, the known-issues list of the README says so. The rule is
+still part of the specification.
 
 Builds
 ------
@@ -348,10 +348,14 @@ Ordering where requests meet
    * - Read and a write entry whose WR has issued
      - The read is answered from the write-queue entry until the entry is
        freed, and from DRAM after that. Both give the written data
-   * - Host write to a line with a scrub entry
-     - The host bytes are merged into the entry and win. *Scrub not built*
+   * - Host write to a line that the scrubber reads
+     - The scrubber never writes host data. A corrected line is written back
+       by an isolation, under its line block, so the host bytes win
    * - Host access to a line under isolation
-     - The access waits until the isolation has restored the line. *Not built*
+     - RD and WR commands of host reads, host writes and RMW reads of the
+       line wait until the isolation has restored the line. Reads answered
+       from the write queue do not wait, because the entry holds newer data
+       than the line under test
    * - Read and write accepted in the same cycle to one line
      - Order is free, because the write's B comes later
    * - Read answered from the write queue
@@ -359,7 +363,10 @@ Ordering where requests meet
        may hold bytes of later writes to the line
    * - ADR and reads answered from the write queue
      - Forwards continue during the drain and only DRAM-bound reads are held,
-       so every write-queue entry can be freed. *ADR not built*
+       so every write-queue entry can be freed
+   * - Write to the line of a read that waits for an isolation
+     - The read is answered from its next DRAM read or from the write queue,
+       as any read accepted before the write's B
 
 Address map
 -----------
@@ -732,77 +739,255 @@ Retry and poison
 ~~~~~~~~~~~~~~~~
 
 A host read whose line is uncorrectable is read once more. If the second read
-is also uncorrectable, the line is returned with poison. A partial write whose
-old line is uncorrectable after its retry is merged over the best-effort old
-bytes and stored poisoned, so acknowledged bytes are never silently replaced
-by stale data.
+is also uncorrectable and no isolation runs in its subchannel, the line is
+returned with poison and an isolation of the line is requested. If an
+isolation runs, the read waits for it to end and reads again, as in
+`Waiting reads`_. A read waits in this way at most twice, and its third
+uncorrectable pair returns poison.
 
-Until the recovery engine is built, a corrected line is released at once.
-*Provisional corrections, isolation and marking are not built.*
+An RMW read whose line is uncorrectable twice requests an isolation and waits
+for it. A partial write whose old line is still uncorrectable after an
+isolation of that line has ended is merged over the best-effort old bytes and
+stored poisoned, so acknowledged bytes are never silently replaced by stale
+data. The record of type stored poison names the line.
 
-Provisional corrections, isolation and marking
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Provisional corrections
+~~~~~~~~~~~~~~~~~~~~~~~
 
-*Not built.* A corrected line in a rank without a marked device is
-provisional, because a multi-bit error inside one device can alias to the
-single-bit syndrome of another device. Its data is not released until the line
-has been verified by the isolation test, and the read is then issued again. An
-uncorrectable line whose retry is also uncorrectable returns poison, and the
-line is then isolated.
+A corrected line in a rank without a marked device is provisional, because a
+multi-bit error inside one device can alias to the single-bit syndrome of
+another device. Its data is not released. The read requests an isolation of
+its line, waits for it, and reads again. A corrected line is released when
+its rank has a marked device (erasure decoding), or when an isolation of that
+very line has ended since the read started waiting. A host read, an RMW read
+and a scrub read follow the same rule.
 
-Isolation of line ``L`` runs in this order:
+Waiting reads
+~~~~~~~~~~~~~
 
-1. Block every new access to ``L`` and wait until every write to ``L`` that
-   has issued has completed, so that no older data can overwrite a newer
-   acknowledged write.
-2. Read ``L`` again. The verdict, the saved raw line and any corrected line
-   are taken only from this read.
-3. Write and read back raw all-zeros and all-ones patterns with ECC bypassed,
-   and compare each device.
-4. If exactly one device fails at more than the one bit that was corrected,
-   mark that device for the rank. If the pattern test fails only at the bit
-   that was corrected, log a hard single-bit fault and do not mark.
-5. Write back the saved raw line, or the corrected line for a verified
-   transient or hard single-bit fault, and release the block.
+A read that waits for an isolation keeps its read-queue or write-queue entry
+and its tag. When any isolation of its subchannel ends, every waiting read of
+that subchannel becomes a new first read and is issued again. If the line of
+the ending isolation is its own line, the read is marked verified, and a
+corrected verdict of a verified read is released. Reads to the line blocked
+by the next isolation wait for that block as any other access does.
 
-One isolation runs at a time per subchannel. A read whose retry fails, or
-whose line is provisional, while an isolation runs waits for that isolation
-to end and then reads again.
+The isolation queue of a subchannel holds four requests. A request for a line
+that is already queued, or whose isolation runs, is merged with it. A request
+that finds the queue full is not queued, and its read still waits. An
+isolation then runs, so the read is issued again when it ends and asks again.
+Nothing is dropped and no read waits for an isolation that never comes.
+
+Isolation
+~~~~~~~~~
+
+One isolation runs at a time per subchannel, in request order. The isolation
+of line ``L`` in rank ``r`` runs in this order:
+
+1. Block ``L``. From the cycle the block starts, no RD or WR of a host read,
+   host write, RMW read or scrub read to ``L`` is issued. Then wait ``T_WL +
+   2`` cycles, so that the data of every WR to ``L`` issued before the block
+   has been sent. A log record of type isolation start names ``L``.
+2. Read ``L`` with normal decoding. If rank ``r`` has meanwhile been marked,
+   or the verdict is clean, skip to step 5 with nothing to write (result
+   skipped or clean). Otherwise keep the raw 640-bit line, the corrected data
+   and, for a single-bit correction, the beat and bit that were corrected.
+3. Write the raw all-zeros pattern to ``L`` with ECC bypassed (every one of
+   the 640 bits 0), read it back raw, then do the same with all-ones. A device
+   fails when any bit of its lanes in any of the 16 beats of either read-back
+   differs from the pattern.
+4. Classify:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Pattern test
+        - Result
+        - Write-back in step 5
+      * - No device fails
+        - transient
+        - the corrected data, or the poison signature if step 2 was
+          uncorrectable
+      * - One device fails, only at the bit corrected in step 2
+        - hard single-bit fault, logged, nothing marked
+        - the corrected data
+      * - One device fails otherwise
+        - device marked for rank ``r``
+        - the raw line saved in step 2, unchanged
+      * - Two or more devices fail
+        - several devices, nothing marked
+        - the corrected data, or the poison signature if step 2 was
+          uncorrectable
+
+5. Write back as the table says (the poison signature and the corrected data
+   with normal encoding, the saved raw line with ECC bypassed), log the
+   result, release the block and broadcast the end of the isolation to the
+   waiting reads.
+
+A mark set by an isolation is the same state that ``DEV_MARK`` shows and
+software can write. It sets ``STATUS.DEGRADED`` and ``INT_STATUS.DEGRADED``
+and gives a log record of type device marked. Every line of the rank that
+returns from the next cycle on, reads in flight included, is erasure-decoded.
+An isolation never replaces an existing mark of its rank, because step 2
+skips a marked rank. A write of the poison signature logs a record of type
+stored poison, or of type scrub poison for an isolation that the scrubber
+requested.
+
+A reset stops an isolation at once. The line then holds the pattern of step
+3, or the data of the step it had reached, and its waiting reads are lost with
+the rest of the queues. An ADR lets a running isolation and the queued ones
+finish before the drain ends.
+
+Patrol scrub
+~~~~~~~~~~~~
+
+With ``SCRUB_INTERVAL`` not zero, each subchannel reads, once every
+``SCRUB_INTERVAL`` cycles, the next line of each of its ranks. A scrub read
+has the lowest priority of every requester and takes no queue entry. The
+scrub position of a rank walks the burst column first, then the bank, the
+bank group and the row, over every row below the capacity (two rows per MiB
+in the large build, eight in the small build), and wraps to row 0. Each wrap
+of the last rank of a subchannel counts one scrub pass.
+
+A scrub read that is clean ends there. An uncorrectable scrub read is read
+once more. A corrected scrub read in a rank without a mark, and a scrub read
+uncorrectable twice, request an isolation. The isolation writes the line
+back corrected (log record scrub correction) or stores it poisoned (log
+record scrub poison). The scrubber itself never writes, so host bytes are
+never overwritten by scrub data. In a marked rank a corrected scrub read is
+only logged. A scrub read that is waiting for a retry or whose isolation
+request was refused is dropped, and the line is visited again on the next
+pass. A scrub read to a line under isolation waits for the block. Scrub reads
+stop during an ADR drain and while ``CTRL.ENABLE`` is 0.
 
 Row-hammer tracker
 ------------------
 
-*Not built.* Every ACT of a subchannel, mitigation ACTs included, is counted in
-a count-min table of ``D`` hashes by ``W`` counters per bank, one table per
-rank and hash. Each counter word holds the current and the previous window's
-count with an epoch tag, and the estimate of a row is the minimum over the
-hashes of the sum of both counts. ``RH_WINDOW`` must be at least tREFW.
+Every ACT of a subchannel, mitigation ACTs included, is counted in a
+count-min table of two hashes by 512 counters per bank, one table per rank
+and hash. The hashes of row ``r`` (16 bits) are:
 
-A per-rank recent-aggressor table of 16 entries keeps the exact count of each
-row that has triggered. The ACT that brings the estimate, or the exact count,
-to ``RH_THRESHOLD`` triggers a neighbor refresh: the row is mapped through the
-remap table (``RH_REMAP``), the physical neighbors at plus and minus one and
-two are activated and precharged, and the bank is held against other ACTs
-until the four are done. When the table overflows, the evicted row's bank is
-held and every row of that bank is refreshed once by ACT and PRE without
-triggering, and then the bank's counters and table entries are cleared. This
-stops a chain of evictions in which every refresh triggers the next.
+.. code-block:: text
 
-ADR and power-down
-------------------
+   h0(r) = r[8:0] ^ {2'b00, r[15:9]}
+   h1(r) = r[15:7] ^ {r[0], r[1], r[2], r[3], r[4], r[5], r[6], 2'b00}
 
-*Not built.* When ``i_adr_req`` rises, the AXI readies fall. Lines already
-complete in the front end enter the write queues. The controller drains every
-write (with its RMW read), runs forced refreshes and every pending or newly
-triggered neighbor refresh, holds queued host reads, precharges every bank,
-puts every rank into self-refresh and raises ``o_adr_done``. A running
-isolation finishes in drain mode, and an RMW read that still fails is then
-repeated with erasure decoding. Scrub entries that hold no host bytes are
-discarded. When ``i_adr_req`` falls, the ranks leave self-refresh and normal
-operation resumes, held reads included.
+Each counter holds the count of the current window, the count of the previous
+window and a two-bit epoch tag. The epoch advances every ``RH_WINDOW`` cycles
+without touching the counters. A counter whose tag is one epoch old is read
+as a current count of 0 with the stored current count as the previous one,
+and an older counter is read as 0 and 0. A counter left alone for four
+windows is read as current, which can only overcount. Counts saturate at
+65,535. The estimate of a row is the minimum over both hashes of the sum of
+both counts, after this ACT is counted.
 
-A rank idle for ``PD_IDLE`` cycles (0 disables it) enters power-down and
-leaves it for the next request or refresh.
+The size follows from the reset values. A bank takes at most one ACT per
+``T_RC`` (16 cycles), 640,000 ACTs in the default ``RH_WINDOW`` of 10,240,000
+cycles. 512 counters times the default ``RH_THRESHOLD`` of 4,096 is
+2,097,152, more than twice that peak, so random traffic rarely brings a
+counter near the threshold. ``RH_WINDOW`` must be at least tREFW (8,192 times
+``T_REFI``). A smaller value is used as written, but a row can then see more
+than the threshold between two refreshes. 0 stops the epoch.
+
+Each rank has a recent-aggressor table of 16 entries, each holding a bank, a
+row and the exact count of that row's own ACTs since its last neighbor
+refresh. For a row in the table the exact count replaces the estimate. The
+ACT that brings the estimate of a row not in the table to ``RH_THRESHOLD``
+enters the row with count 0 and triggers a neighbor refresh. The ACT that
+brings the exact count to ``RH_THRESHOLD`` resets it to 0 and triggers. An
+``RH_THRESHOLD`` of 0 turns triggering off.
+
+A neighbor refresh of row ``R`` maps ``R`` through the remap table to its
+physical row ``P`` (an entry whose logical row is ``R``, or ``P = R``). For
+each of ``P - 2``, ``P - 1``, ``P + 1`` and ``P + 2`` that lies in 0 to
+65,535, the row address sent is the logical row of an entry whose physical
+row is that row, or the row itself when no entry names it as a logical row.
+A physical row that only a remapped-away logical row would name is skipped.
+Each is activated and precharged, in that order. From the ACT that triggers
+until the last of its PREs, no other requester activates that bank, and the
+bank of every queued trigger is held in the same way. Triggers wait in a
+queue of eight per subchannel and run one at a time, oldest first. While the
+queue has fewer than five free places, only mitigation ACTs are issued in the
+subchannel, so the ACTs of a running refresh always find room for what they
+trigger.
+
+When a row must enter a full table, the entry with the lowest exact count
+(lowest index on a tie) is evicted and its bank is swept. The bank is held,
+every row 0 to 65,535 is activated and precharged once without being counted,
+and the bank's counters and table entries are then cleared. At the reference
+timing a sweep takes 65,536 times ``T_RC``, 1,048,576 cycles (3.3 ms), and
+other banks keep working. Sweeps of a subchannel run one at a time, oldest
+first. A sweep gives a log record of type row-hammer sweep with the evicted
+row.
+
+The tracker counts one ACT per rank every two cycles, so an ACT of a rank is
+never issued in the cycle after another ACT of that rank, whatever
+``T_RRD_S`` and ``T_RRD_L`` hold. An ACT to a bank waits until the tracker has
+counted the previous ACT to that bank. After a reset the tracker clears its
+tables in 2,048 cycles, and ``STATUS.RUNNING`` does not rise before that.
+
+ADR drain
+---------
+
+``i_adr_req`` passes the synchronizer and then holds the controller in ADR
+while it is high. In ADR:
+
+1. ``o_axi_awready`` and ``o_axi_arready`` fall in the next cycle and stay
+   low. W beats of writes whose AW was accepted are still taken, and every
+   line of an accepted write enters its write queue. B and R responses keep
+   flowing.
+2. Each subchannel enters drain mode. It issues every queued write with its
+   RMW read, forced refreshes and every pending or newly triggered neighbor
+   refresh and sweep, and finishes the running and the queued isolations.
+   Queued host reads that need DRAM are held. Reads answered from the write
+   queue still complete. No scrub read starts, and a scrub read in flight is
+   dropped after its data returns.
+3. When the front end holds no write, every write queue is empty, every WR
+   has sent its data, and no isolation, neighbor refresh or sweep is left, the
+   subchannel precharges each rank that has a bank open (PREab), and issues
+   SRE to each rank once ``T_RP`` and ``T_RFC`` or ``T_RFCSB`` allow. A rank in
+   power-down leaves it first.
+4. ``o_adr_done``, ``STATUS.ADR_DONE`` and ``INT_STATUS.ADR_DONE`` rise when
+   every rank of every subchannel has been in self-refresh for ``T_CKSRE``
+   cycles.
+
+When the synchronized ``i_adr_req`` falls, ``o_adr_done`` falls in the next
+cycle and the drain stops wherever it is. Each rank in self-refresh gets SRX
+once ``T_CKSRE`` has passed since its SRE, and waits ``T_XS``. The held reads
+are then served, and the AXI readies rise again if ``CTRL.ENABLE`` is 1. A
+rank leaving self-refresh starts with no refresh debt.
+
+Special cases:
+
+* ADR while the controller has not started (``STATUS.RUNNING`` never set
+  since the last reset, or ``i_phy_init_done`` still low) raises
+  ``o_adr_done`` two cycles after the synchronized request and sends no
+  command. An enable written during such an ADR takes effect when
+  ``i_adr_req`` falls.
+* ADR while ``CTRL.ENABLE`` is 0 but requests are still in flight drains as
+  above.
+* A reset during an ADR ends it. ``o_adr_done`` is low during reset, and
+  after reset the case above applies while ``i_adr_req`` stays high.
+* A reset while ranks sit in self-refresh leaves them there. You then enable
+  with ``START_MODE`` 1 (resume) to send SRX, as after a power loss.
+
+The drain time, from ``i_adr_req`` to ``o_adr_done``, is bounded by the
+programmed timings. The reference model derives the bound from the write
+queue depth, the RMW reads, the turnarounds, the refreshes that fall due, the
+neighbor refreshes that the drain ACTs can trigger, one sweep in progress,
+the isolations that must finish, PREab and SRE, and the testbench prints it
+with its terms beside the measured time.
+
+Power-down
+----------
+
+With ``PD_IDLE`` not zero, a rank with no queued request, no request of any
+other requester, no read in flight at the PHY, no write data pending and every
+bank closed, for ``PD_IDLE`` consecutive cycles, is sent PDE once ``T_RP`` and
+``T_RFC`` or ``T_RFCSB`` allow. The rank leaves power-down by PDX, no earlier
+than ``T_CPDED`` and ``T_PD`` after PDE, as soon as any requester needs it, a
+refresh falls due, or an ADR starts. No command goes to the rank for ``T_XP``
+after PDX. A rank in power-down does not pull refreshes in.
 
 Registers
 ---------
@@ -823,12 +1008,20 @@ The following rules complete the table:
   built read 0 and ignore writes, and so do their ``CE_COUNT`` and ``UE_COUNT``.
 * ``INT_STATUS.DEGRADED`` is set when the valid bit of any mark goes from 0 to
   1, whether software or the recovery engine sets it. ``STATUS.DEGRADED``
-  follows the valid bits.
+  follows the valid bits. A mark that the recovery engine sets in the cycle of
+  a ``DEV_MARK`` write wins for its byte.
 * Every line read from DRAM whose verdict is not clean gives one log record,
   RMW reads and retries included. ``CE_COUNT`` counts corrected records and
   ``UE_COUNT`` uncorrectable and poison-read records, also those lost to
-  overflow. ``INT_STATUS.UE`` is set by uncorrectable, poison-read and
-  stored-poison records. Stray read data gives a record but no interrupt.
+  overflow. ``INT_STATUS.UE`` is set by uncorrectable, poison-read,
+  stored-poison and scrub-poison records. Stray read data gives a record but
+  no interrupt. ``INT_STATUS.ISOLATION`` is set by isolation-result records
+  and ``INT_STATUS.RH_SWEEP`` by row-hammer sweep records.
+* Records of the recovery engine, the scrubber and the tracker of one
+  subchannel pass a merge buffer of four records ahead of the log. A record
+  that finds it full is lost and counted in ``LOG_STATUS``.
+* The event counters at 0x180 and above count every event, also those whose
+  record was lost, and saturate.
 * Records that arrive in one cycle are stored in subchannel order. A
   ``LOG_POP`` in the same cycle frees room for an arriving record. A pop of an
   empty log does nothing.
@@ -865,7 +1058,9 @@ The following rules complete the table:
      - RO
      - 0
      - [0] ``RUNNING``, [1] ``INIT_DONE``, [2] ``IDLE``, [3] ``ADR_ACTIVE``,
-       [4] ``ADR_DONE``, [11:8] ``DEGRADED`` (bit ``2s + r``)
+       [4] ``ADR_DONE``, [5] ``ISOLATING`` (an isolation runs or is queued),
+       [6] ``RH_SWEEP`` (a sweep runs), [11:8] ``DEGRADED``, [15:12]
+       ``POWER_DOWN``, [19:16] ``SELF_REFRESH``, each bit ``2s + r``
    * - 0x010
      - ``MAP``
      - RW, locked
@@ -936,6 +1131,11 @@ The following rules complete the table:
        ``T_CCD_L_WR``, ``T_WTR_S``, ``T_WTR_L``, ``T_RTW``, ``T_RTRS``,
        ``T_RFC``, ``T_RFCSB``, ``T_REFSBRD``, ``T_XP``, ``T_XS``, ``T_CKSRE``,
        ``T_CPDED``, ``T_WL`` in [7:0], then ``T_REFI`` in [15:0] at 0x0A0
+   * - 0x0A4
+     - ``T_PD``
+     - RW, locked
+     - 3
+     - [7:0] minimum time in power-down, PDE to PDX (tPD 10 nCK)
    * - 0x0C0
      - ``DEV_MARK``
      - RW
@@ -947,7 +1147,8 @@ The following rules complete the table:
      - RW1C
      - 0
      - [0] ``CE`` corrected line, [1] ``UE`` poison returned or stored, [2]
-       ``DEGRADED`` device marked, [3] ``LOG_OVERFLOW``, [4] ``ADR_DONE``
+       ``DEGRADED`` device marked, [3] ``LOG_OVERFLOW``, [4] ``ADR_DONE``,
+       [5] ``ISOLATION`` isolation ended, [6] ``RH_SWEEP`` sweep started
    * - 0x0C8
      - ``INT_ENABLE``
      - RW
@@ -968,9 +1169,15 @@ The following rules complete the table:
      - ``LOG_DATA0``
      - RO
      - 0
-     - Oldest record: [2:0] type (1 corrected, 2 uncorrectable, 3 poison
-       read, 4 stored poison, 5 stray read data), [3] subchannel, [4] rank,
-       [7:5] device, [11:8] beat, [19:12] syndrome
+     - Oldest record: [3:0] type, [4] subchannel, [5] rank, [8:6] device,
+       [12:9] beat, [20:13] syndrome, [23:21] isolation result. Types: 1
+       corrected, 2 uncorrectable, 3 poison read, 4 stored poison, 5 stray
+       read data, 6 isolation start, 7 isolation result, 8 device marked
+       (device field), 9 hard single-bit fault (device, beat and syndrome of
+       the bit), 10 scrub correction, 11 scrub poison, 12 row-hammer sweep
+       (rank and evicted row). Results: 0 clean, 1 transient, 2 hard
+       single-bit fault, 3 device marked (device field), 4 several devices, 5
+       skipped
    * - 0x0DC
      - ``LOG_DATA1``
      - RO
@@ -994,5 +1201,27 @@ The following rules complete the table:
      - 0
      - 16 entries of two words: [31] valid and [15:0] logical row at 0x100 +
        8i, [15:0] physical row at 0x104 + 8i
+   * - 0x180, 0x184
+     - ``ISO_COUNT``
+     - RO
+     - 0
+     - Isolations ended in subchannel ``s`` at 0x180 + 4s: [15:0] all,
+       [31:16] hard single-bit faults
+   * - 0x188, 0x18C
+     - ``SCRUB_COUNT``
+     - RO
+     - 0
+     - Subchannel ``s`` at 0x188 + 4s: [15:0] scrub passes, [31:16] scrub
+       corrections and scrub poisons
+   * - 0x190, 0x194
+     - ``RH_MITIG_COUNT``
+     - RO
+     - 0
+     - Neighbor refreshes completed in subchannel ``s`` at 0x190 + 4s
+   * - 0x198
+     - ``RH_SWEEP_COUNT``
+     - RO
+     - 0
+     - Sweeps started, [15:0] subchannel 0, [31:16] subchannel 1
 
 The C header ``include/qz_dmc_regs.h`` gives the same map.

@@ -13,21 +13,34 @@ Unit map
 
    qz_dmc
    |-- qz_sync            i_adr_req synchronizer
-   |-- qz_regs            APB registers, error log, interrupt
+   |-- qz_adr             ADR state, drain and done across subchannels
+   |-- qz_regs            APB registers, interrupt
+   |   |-- qz_regs_log    error log and counters
    |-- qz_fe              AXI front end
    |   |-- qz_addr_map    line address to subchannel, rank, bank group, bank, row, column (x2: AW and AR)
    |   |-- qz_axi_wr      AW and W to line writes, B
    |   |-- qz_axi_rd      AR to line reads, tags, R
    |   `-- qz_rob         reorder buffer, one RAM per subchannel
    `-- qz_subch           one per subchannel
-       |-- qz_rq          read queue, forwarding, read return
+       |-- qz_rq          read queue, forwarding, read return, waiting reads
        |-- qz_wq          write queue, merge pipeline, write-data RAM
        |-- qz_sched       command arbitration and issue, direction, start-up
        |   |-- qz_bank_timing   per-bank and per-rank timing, bank table
-       |   `-- qz_refresh       refresh machine, one per rank
+       |   |-- qz_refresh       refresh machine, one per rank
+       |   `-- qz_power         power-down, drain, self-refresh entry and exit
+       |-- qz_recovery    isolation queue, line block, pattern test, marking
+       |-- qz_scrub       patrol scrub reads
+       |-- qz_rh          row-hammer tracker
+       |   |-- qz_rh_count      count-min tables, one per rank
+       |   |-- qz_rh_table      recent-aggressor table, one per rank
+       |   `-- qz_rh_mitig      trigger queue, remap, neighbor refresh, sweep
+       |-- qz_log_merge   records of recovery, scrub and tracker
        `-- qz_phy_if      command ports, write-data delay, read FIFO
            |-- qz_ecc_enc
            `-- qz_ecc_dec
+
+Units that grow past about 600 lines of logic are split along their natural
+boundaries, and the split is named in the unit's section below.
 
 Every unit is clocked by ``i_clk`` and reset by the synchronous active-low
 ``i_rst_n``. Valid and ready pairs follow the AXI rule: a transfer happens in a
@@ -217,3 +230,204 @@ RMW read issued in the cycle in which a line write completes the strobes stays
 outstanding, and its data is discarded on return. The read lookup sees the
 queue as it was before the current cycle.
 
+
+Requesters of the command slots
+-------------------------------
+
+Besides the two queues, four requesters reach the DRAM through ``qz_sched``.
+Each presents a registered request, holds it until its take, and derives it
+from the bank table, so a request that the bank state no longer allows is
+simply not taken. The scheduler checks every request against the exact
+eligibility of its cycle and, for a column request, also checks that the
+bank is open on the request's row.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Row port
+     - Column port
+     - Other signals to the scheduler
+   * - ``qz_power``
+     - inside ``qz_sched``: PREab, SRE, SRX, PDE, PDX
+     - none
+     - ``rank_asleep``: no command of any other requester to the rank
+   * - ``qz_rh``
+     - ``rh_row`` (``aux_row_t``, ACT or PRE)
+     - none
+     - ``rh_act_block`` per bank, ``rh_mitig_only``
+   * - ``qz_recovery``
+     - ``rec_row`` (ACT or PRE)
+     - ``rec_col`` (``aux_col_t``, RD or WR, ``raw``)
+     - ``rec_hold`` (valid and bank)
+   * - ``qz_scrub``
+     - ``scrub_row`` (ACT or PRE)
+     - ``scrub_col`` (RD)
+     - none
+
+The row slot goes, highest first, to SRX of start-up, a forced refresh, the
+power control when it wakes or puts a rank to sleep for ADR (PDX, PREab,
+SRE, SRX), the tracker, the recovery engine, the host queues, the scrubber,
+a non-forced refresh and PDE. The column slot goes to the recovery engine,
+then the host queues, then the scrubber. A held bank (``rh_act_block``,
+``rec_hold``) takes no ACT or PRE from a lower requester, and a column
+command of a lower requester to a held bank carries no auto-precharge, so a
+held bank stays as its owner left it. ``rh_mitig_only`` stops the ACTs of
+every requester but the tracker. The scheduler tells each requester its take
+with ``*_take`` and gives the tracker every issued ACT through the row
+broadcast.
+
+Drain mode (``i_drain``) forces write mode, refuses host RD, ACT and PRE of
+the read queue, and refuses scrub requests. RMW reads and everything above
+the host in priority go on.
+
+The ACT spacing of the tracker (no ACT of a rank in the cycle after another)
+is applied in ``qz_bank_timing`` as a floor of 2 on ``T_RRD_S`` and
+``T_RRD_L``.
+
+Recovery engine
+---------------
+
+``qz_recovery`` takes isolation requests on three ports, from ``qz_rq``,
+``qz_wq`` and ``qz_scrub`` (``iso_req_t`` with valid and ready, fixed
+priority RMW, host, scrub), merges a request equal to a queued or running
+line, and queues the rest in a four-entry FIFO. It runs one isolation at a
+time as a sequence of steps, each of which issues one command pair or waits:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Action
+   * - ``BLOCK``
+     - drive ``blk`` with the line, log isolation start, wait ``T_WL + 2``
+   * - ``READ``
+     - RD with normal decoding, keep the raw line (640 bits), the corrected
+       data (512 bits), the verdict and the corrected beat and bit
+   * - ``ZERO_WR``, ``ZERO_RD``
+     - raw WR of zeros, raw RD, accumulate the failing bits of each device
+   * - ``ONE_WR``, ``ONE_RD``
+     - the same with ones
+   * - ``CLASSIFY``
+     - the result table of the specification, ``mark_set`` if one device
+   * - ``RESTORE``
+     - WR of the corrected data, the poison signature or the saved raw line
+   * - ``RELEASE``
+     - log the result, drop ``blk``, pulse ``iso_done`` with the line
+
+A raw read returns on ``dec_line`` with source ``SRC_RECOVERY`` and its
+beats on ``raw_line``. The engine owns one outstanding command at a time,
+so the result always belongs to the step that waits for it. While the
+engine has a command to issue it drives ``rec_hold`` for the line's bank.
+``iso_busy`` is high while an isolation runs or is queued, and the queues
+read it to choose between poison and waiting. In drain mode the engine goes
+on until its FIFO is empty. A reset clears the FIFO and the step.
+
+The failing-bit map of the pattern test is 640 bits. The classify step
+counts the devices with any failing bit and compares the failing bits of the
+one device with the corrected bit of ``READ``. The compare is registered
+before the mark decision, so the step takes two cycles.
+
+Waiting reads in the queues
+---------------------------
+
+A read-queue entry and the RMW state of a write-queue entry gain a waiting
+state and a verified bit. A decoded line whose verdict asks for an isolation
+sends the request through the queue's request register, if that is free, and
+puts the entry into the waiting state in the same cycle. ``iso_done`` turns
+every waiting entry of the queue back into a first read and sets the verified
+bit of each whose line equals the broadcast line. ``blk`` removes entries of
+the blocked line from the column picks one cycle after it appears, and the
+scheduler refuses a host column request on the blocked line in the first
+cycle, so the block is exact. A read-queue entry counts its waits for the
+rule that a third uncorrectable pair returns poison.
+
+PHY interface
+-------------
+
+The column issue carries a ``raw`` bit. For a raw WR the PHY interface takes
+the recovery engine's 640-bit beats unchanged. For a WR of the recovery
+engine without ``raw`` it encodes the engine's data. The recovery engine
+presents its write data two cycles after the take, as the write queue does.
+The read FIFO entry keeps ``raw``, and the decoder passes the received beats
+of a recovery read on ``raw_line`` beside ``dec_line``. ``dec_line`` carries
+the rank and whether the line was erasure-decoded, so a queue tells a
+provisional correction from an erasure correction.
+
+Patrol scrub
+------------
+
+``qz_scrub`` counts ``SCRUB_INTERVAL``, keeps one line position per rank and,
+when the interval ends, requests one read per rank through ``scrub_row`` and
+``scrub_col``. Its row candidate is an ACT when the bank is closed and a PRE
+when it is open on another row and no queue has hits there. Decoded lines of
+source ``SRC_SCRUB`` return to it. It retries an uncorrectable line once and
+requests isolations as the specification says. A new interval does not start
+before the previous reads have ended, so at most one read per rank is
+outstanding.
+
+Row-hammer tracker
+------------------
+
+``qz_rh_count`` keeps, per rank and hash, one single-port RAM of 2,048 words
+behind ``qz_ram_sp``. A word holds the eight counters of eight consecutive
+hash values of one bank (bank in address bits [10:6], hash bits [8:3] in
+[5:0], hash bits [2:0] select the counter), and a counter is 16 + 16 + 2
+bits, so a word is 272 bits. The pipeline of one ACT is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Action
+   * - ``t``
+     - ACT issued, hashes computed from the broadcast row
+   * - ``t + 1``
+     - RAM read of both hashes
+   * - ``t + 2``
+     - epoch update and increment of the selected counter, RAM write; sums
+       registered
+   * - ``t + 3``
+     - minimum of the sums, recent-aggressor table lookup registered
+   * - ``t + 4``
+     - compare with the threshold, table update, trigger
+
+An ACT every two cycles per rank keeps the read of one ACT out of the write
+cycle of the previous one. Two ACTs to one counter two cycles apart see each
+other because the write of ``t + 2`` precedes the read of ``t + 3``. The
+ACT-block bit of a bank is set from the ACT until its verdict at ``t + 4``,
+and from a trigger until its neighbor refresh ends. After reset the tables
+are cleared by writing the 2,048 words, and ``o_ready`` holds the scheduler
+in its idle state until then.
+
+``qz_rh_table`` holds 16 entries per rank in flops and is searched in
+parallel. ``qz_rh_mitig`` holds the trigger queue, the remap lookups, the
+neighbor sequence (up to four ACT and PRE pairs) and the sweep (a row
+counter per running sweep, and a 32-bit pending mask per rank). During a sweep
+the tracker clears the bank's words by stealing RAM cycles in which no ACT of
+the rank is counted, which a sweep provides, because its own ACTs are not
+counted.
+
+Power control and ADR
+---------------------
+
+``qz_power`` is part of ``qz_sched``. Per rank it keeps an idle counter and a
+state (awake, entering power-down, power-down, waking, precharging for
+self-refresh, self-refresh, leaving self-refresh). It drives
+``rank_asleep`` to the scheduler's other requesters and pauses the refresh
+machine of a rank in self-refresh, which restarts with no debt after SRX.
+``qz_adr`` in ``qz_dmc`` registers the synchronized request, stops the
+front end's acceptance, drives ``drain`` to every subchannel, and raises
+``o_adr_done`` when every subchannel reports its ranks in self-refresh for
+``T_CKSRE``. A subchannel starts its SRE sequence only when ``qz_adr`` tells
+it that the front end holds no write and its own write queue, PHY write
+pipeline, recovery engine and tracker are idle.
+
+Log merge
+---------
+
+``qz_log_merge`` takes the records of ``qz_recovery``, ``qz_scrub`` and
+``qz_rh`` of one subchannel (at most one each per cycle), queues them in a
+four-entry buffer, and offers one per cycle to the log after the record of
+``qz_phy_if``, which has no buffer. The log takes two records per subchannel
+per cycle.

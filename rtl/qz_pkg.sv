@@ -134,6 +134,7 @@ package qz_pkg;
     logic                  valid;
     col_cmd_e              cmd;
     logic                  ap;
+    logic                  raw;
     logic [RANK_W-1:0]     rank;
     logic [BG_W-1:0]       bg;
     logic [BANK_W-1:0]     bank;
@@ -179,10 +180,13 @@ package qz_pkg;
     VERDICT_POISON    = 2'd3
   } verdict_e;
 
-  // Decoded line from the ECC decoder, routed by its source
+  // Decoded line from the ECC decoder, routed by its source. A corrected
+  // verdict with erasure clear is provisional.
   typedef struct packed {
     src_e                  src;
     logic [WQ_IDX_W-1:0]   idx;
+    logic [RANK_W-1:0]     rank;
+    logic                  erasure;
     verdict_e              verdict;
     logic [BEAT_IDX_W-1:0] err_beat;
     logic [SYNDROME_W-1:0] err_syndrome;
@@ -223,6 +227,7 @@ package qz_pkg;
     logic [TIMING_W-1:0] cpded;
     logic [TIMING_W-1:0] wl;
     logic [REFI_W-1:0]   refi;
+    logic [TIMING_W-1:0] pd;
   } timing_t;
 
   // Scheduler and refresh settings
@@ -245,18 +250,40 @@ package qz_pkg;
   } map_cfg_t;
 
   // Error-log record types
-  typedef enum logic [2:0] {
-    LOG_NONE        = 3'd0,
-    LOG_CORRECTED   = 3'd1,
-    LOG_UNCORR      = 3'd2,
-    LOG_POISON_READ = 3'd3,
-    LOG_POISON_SET  = 3'd4,
-    LOG_STRAY_DATA  = 3'd5
+  localparam int LOG_TYPE_W = 4;
+
+  typedef enum logic [LOG_TYPE_W-1:0] {
+    LOG_NONE        = 4'd0,
+    LOG_CORRECTED   = 4'd1,
+    LOG_UNCORR      = 4'd2,
+    LOG_POISON_READ = 4'd3,
+    LOG_POISON_SET  = 4'd4,
+    LOG_STRAY_DATA  = 4'd5,
+    LOG_ISO_START   = 4'd6,
+    LOG_ISO_RESULT  = 4'd7,
+    LOG_DEV_MARKED  = 4'd8,
+    LOG_HARD_BIT    = 4'd9,
+    LOG_SCRUB_FIX   = 4'd10,
+    LOG_SCRUB_POISON = 4'd11,
+    LOG_RH_SWEEP    = 4'd12
   } log_type_e;
+
+  // Outcome of one isolation
+  localparam int ISO_RESULT_W = 3;
+
+  typedef enum logic [ISO_RESULT_W-1:0] {
+    ISO_CLEAN     = 3'd0,
+    ISO_TRANSIENT = 3'd1,
+    ISO_HARD_BIT  = 3'd2,
+    ISO_MARKED    = 3'd3,
+    ISO_MULTI     = 3'd4,
+    ISO_SKIPPED   = 3'd5
+  } iso_result_e;
 
   // Error-log record of one subchannel
   typedef struct packed {
     log_type_e             kind;
+    iso_result_e           result;
     logic [RANK_W-1:0]     rank;
     logic [DEVICE_W-1:0]   device;
     logic [BEAT_IDX_W-1:0] beat;
@@ -266,6 +293,95 @@ package qz_pkg;
     logic [BANK_W-1:0]     bank;
     logic [COL_W-1:0]      col;
   } log_rec_t;
+
+  // Requester of an isolation
+  typedef enum logic [1:0] {
+    ISO_SRC_HOST  = 2'd0,
+    ISO_SRC_RMW   = 2'd1,
+    ISO_SRC_SCRUB = 2'd2
+  } iso_src_e;
+
+  // Isolation request from a queue or the scrubber
+  typedef struct packed {
+    dram_addr_t addr;
+    iso_src_e   src;
+  } iso_req_t;
+
+  // Line blocked by an isolation, and the end-of-isolation broadcast
+  typedef struct packed {
+    logic       valid;
+    dram_addr_t addr;
+  } line_bcast_t;
+
+  // Column request of the recovery engine or the scrubber
+  typedef struct packed {
+    logic       valid;
+    col_cmd_e   cmd;
+    logic       raw;
+    dram_addr_t addr;
+  } aux_col_t;
+
+  // Row request of the tracker, the recovery engine, the scrubber or the
+  // power control. Only the fields the command uses are read.
+  typedef struct packed {
+    logic       valid;
+    row_cmd_e   cmd;
+    dram_addr_t addr;
+  } aux_row_t;
+
+  // Write data of a recovery WR, raw beats or data to encode
+  localparam int LINE_RAW_BITS = BEATS_PER_LINE * BEAT_BITS;
+
+  typedef logic [LINE_RAW_BITS-1:0] line_raw_t;
+
+  typedef struct packed {
+    logic      raw;
+    line_raw_t beats;
+  } rec_wr_data_t;
+
+  // Hardware device mark of one rank
+  typedef struct packed {
+    logic                valid;
+    logic [RANK_W-1:0]   rank;
+    logic [DEVICE_W-1:0] device;
+  } mark_set_t;
+
+  // Row-hammer settings
+  localparam int RH_REMAP_ENTRIES = 16;
+  localparam int RH_THRESHOLD_W = 16;
+  localparam int RH_WINDOW_W = 32;
+
+  typedef struct packed {
+    logic             valid;
+    logic [ROW_W-1:0] logical;
+    logic [ROW_W-1:0] physical;
+  } rh_remap_t;
+
+  typedef struct packed {
+    logic [RH_THRESHOLD_W-1:0] threshold;
+    logic [RH_WINDOW_W-1:0]    window;
+    rh_remap_t [RH_REMAP_ENTRIES-1:0] remap;
+  } rh_cfg_t;
+
+  // Power-down and scrub settings
+  localparam int PD_IDLE_W = 16;
+  localparam int SCRUB_INTERVAL_W = 32;
+
+  // Event counts of one subchannel for the counter registers
+  typedef struct packed {
+    logic iso_done;
+    logic hard_bit;
+    logic scrub_pass;
+    logic scrub_fix;
+    logic rh_mitigation;
+    logic rh_sweep;
+  } subch_events_t;
+
+  // Power state of the ranks of one subchannel
+  typedef struct packed {
+    logic [MAX_RANKS-1:0] power_down;
+    logic [MAX_RANKS-1:0] self_refresh;
+  } power_state_t;
 
   // Status bits gathered for the registers
   typedef struct packed {
