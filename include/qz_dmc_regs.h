@@ -45,8 +45,18 @@
 #define QZ_DMC_STATUS_ADR_ACTIVE_MASK          0x00000008u
 #define QZ_DMC_STATUS_ADR_DONE_SHIFT           4u
 #define QZ_DMC_STATUS_ADR_DONE_MASK            0x00000010u
+#define QZ_DMC_STATUS_ISOLATING_SHIFT          5u
+#define QZ_DMC_STATUS_ISOLATING_MASK           0x00000020u
+#define QZ_DMC_STATUS_RH_SWEEP_SHIFT           6u
+#define QZ_DMC_STATUS_RH_SWEEP_MASK            0x00000040u
 #define QZ_DMC_STATUS_DEGRADED_SHIFT           8u
 #define QZ_DMC_STATUS_DEGRADED_MASK            0x00000F00u
+#define QZ_DMC_STATUS_POWER_DOWN_SHIFT         12u
+#define QZ_DMC_STATUS_POWER_DOWN_MASK          0x0000F000u
+#define QZ_DMC_STATUS_SELF_REFRESH_SHIFT       16u
+#define QZ_DMC_STATUS_SELF_REFRESH_MASK        0x000F0000u
+/* Bit 2s + r of DEGRADED, POWER_DOWN and SELF_REFRESH is subchannel s, rank r */
+#define QZ_DMC_STATUS_RANK_BIT(s, r)           (2u * (unsigned)(s) + (unsigned)(r))
 
 /* MAP (locked) */
 #define QZ_DMC_MAP                             0x010u
@@ -177,6 +187,8 @@
 #define QZ_DMC_T_REFI                          0x0A0u
 #define QZ_DMC_T_REFI_RESET                    1248u
 #define QZ_DMC_T_REFI_MASK                     0x0000FFFFu
+#define QZ_DMC_T_PD                            0x0A4u
+#define QZ_DMC_T_PD_RESET                      3u
 
 /* DEV_MARK: byte 2s + r belongs to subchannel s, rank r */
 #define QZ_DMC_DEV_MARK                        0x0C0u
@@ -203,6 +215,10 @@
 #define QZ_DMC_INT_LOG_OVERFLOW_MASK           0x00000008u
 #define QZ_DMC_INT_ADR_DONE_SHIFT              4u
 #define QZ_DMC_INT_ADR_DONE_MASK               0x00000010u
+#define QZ_DMC_INT_ISOLATION_SHIFT             5u
+#define QZ_DMC_INT_ISOLATION_MASK              0x00000020u
+#define QZ_DMC_INT_RH_SWEEP_SHIFT              6u
+#define QZ_DMC_INT_RH_SWEEP_MASK               0x00000040u
 
 /* LOG_STATUS */
 #define QZ_DMC_LOG_STATUS                      0x0D0u
@@ -220,17 +236,19 @@
 #define QZ_DMC_LOG_DATA0                       0x0D8u
 #define QZ_DMC_LOG_DATA0_RESET                 0x00000000u
 #define QZ_DMC_LOG_DATA0_TYPE_SHIFT            0u
-#define QZ_DMC_LOG_DATA0_TYPE_MASK             0x00000007u
-#define QZ_DMC_LOG_DATA0_SUBCH_SHIFT           3u
-#define QZ_DMC_LOG_DATA0_SUBCH_MASK            0x00000008u
-#define QZ_DMC_LOG_DATA0_RANK_SHIFT            4u
-#define QZ_DMC_LOG_DATA0_RANK_MASK             0x00000010u
-#define QZ_DMC_LOG_DATA0_DEVICE_SHIFT          5u
-#define QZ_DMC_LOG_DATA0_DEVICE_MASK           0x000000E0u
-#define QZ_DMC_LOG_DATA0_BEAT_SHIFT            8u
-#define QZ_DMC_LOG_DATA0_BEAT_MASK             0x00000F00u
-#define QZ_DMC_LOG_DATA0_SYNDROME_SHIFT        12u
-#define QZ_DMC_LOG_DATA0_SYNDROME_MASK         0x000FF000u
+#define QZ_DMC_LOG_DATA0_TYPE_MASK             0x0000000Fu
+#define QZ_DMC_LOG_DATA0_SUBCH_SHIFT           4u
+#define QZ_DMC_LOG_DATA0_SUBCH_MASK            0x00000010u
+#define QZ_DMC_LOG_DATA0_RANK_SHIFT            5u
+#define QZ_DMC_LOG_DATA0_RANK_MASK             0x00000020u
+#define QZ_DMC_LOG_DATA0_DEVICE_SHIFT          6u
+#define QZ_DMC_LOG_DATA0_DEVICE_MASK           0x000001C0u
+#define QZ_DMC_LOG_DATA0_BEAT_SHIFT            9u
+#define QZ_DMC_LOG_DATA0_BEAT_MASK             0x00001E00u
+#define QZ_DMC_LOG_DATA0_SYNDROME_SHIFT        13u
+#define QZ_DMC_LOG_DATA0_SYNDROME_MASK         0x001FE000u
+#define QZ_DMC_LOG_DATA0_RESULT_SHIFT          21u
+#define QZ_DMC_LOG_DATA0_RESULT_MASK           0x00E00000u
 #define QZ_DMC_LOG_DATA1                       0x0DCu
 #define QZ_DMC_LOG_DATA1_RESET                 0x00000000u
 #define QZ_DMC_LOG_DATA1_ROW_SHIFT             0u
@@ -248,6 +266,21 @@
 #define QZ_DMC_LOG_TYPE_POISON_READ            3u
 #define QZ_DMC_LOG_TYPE_POISON_SET             4u
 #define QZ_DMC_LOG_TYPE_STRAY_DATA             5u
+#define QZ_DMC_LOG_TYPE_ISO_START              6u
+#define QZ_DMC_LOG_TYPE_ISO_RESULT             7u
+#define QZ_DMC_LOG_TYPE_DEV_MARKED             8u
+#define QZ_DMC_LOG_TYPE_HARD_BIT               9u
+#define QZ_DMC_LOG_TYPE_SCRUB_CORRECTED        10u
+#define QZ_DMC_LOG_TYPE_SCRUB_POISON           11u
+#define QZ_DMC_LOG_TYPE_RH_SWEEP               12u
+
+/* Isolation results in LOG_DATA0.RESULT */
+#define QZ_DMC_ISO_RESULT_CLEAN                0u
+#define QZ_DMC_ISO_RESULT_TRANSIENT            1u
+#define QZ_DMC_ISO_RESULT_HARD_BIT             2u
+#define QZ_DMC_ISO_RESULT_DEV_MARKED           3u
+#define QZ_DMC_ISO_RESULT_SEVERAL              4u
+#define QZ_DMC_ISO_RESULT_SKIPPED              5u
 
 /* CE_COUNT and UE_COUNT of subchannel s, rank r, saturating */
 #define QZ_DMC_CE_COUNT_BASE                   0x0E0u
@@ -267,5 +300,31 @@
 #define QZ_DMC_RH_REMAP_VALID_MASK             0x80000000u
 #define QZ_DMC_RH_REMAP_ROW_SHIFT              0u
 #define QZ_DMC_RH_REMAP_ROW_MASK               0x0000FFFFu
+
+/* ISO_COUNT of subchannel s, saturating halves */
+#define QZ_DMC_ISO_COUNT(s)                    (0x180u + 4u * (unsigned)(s))
+#define QZ_DMC_ISO_COUNT_RESET                 0x00000000u
+#define QZ_DMC_ISO_COUNT_ALL_SHIFT             0u
+#define QZ_DMC_ISO_COUNT_ALL_MASK              0x0000FFFFu
+#define QZ_DMC_ISO_COUNT_HARD_BIT_SHIFT        16u
+#define QZ_DMC_ISO_COUNT_HARD_BIT_MASK         0xFFFF0000u
+
+/* SCRUB_COUNT of subchannel s, saturating halves */
+#define QZ_DMC_SCRUB_COUNT(s)                  (0x188u + 4u * (unsigned)(s))
+#define QZ_DMC_SCRUB_COUNT_RESET               0x00000000u
+#define QZ_DMC_SCRUB_COUNT_PASSES_SHIFT        0u
+#define QZ_DMC_SCRUB_COUNT_PASSES_MASK         0x0000FFFFu
+#define QZ_DMC_SCRUB_COUNT_REPAIRS_SHIFT       16u
+#define QZ_DMC_SCRUB_COUNT_REPAIRS_MASK        0xFFFF0000u
+
+/* RH_MITIG_COUNT of subchannel s, saturating */
+#define QZ_DMC_RH_MITIG_COUNT(s)               (0x190u + 4u * (unsigned)(s))
+#define QZ_DMC_RH_MITIG_COUNT_RESET            0x00000000u
+
+/* RH_SWEEP_COUNT, one saturating half per subchannel */
+#define QZ_DMC_RH_SWEEP_COUNT                  0x198u
+#define QZ_DMC_RH_SWEEP_COUNT_RESET            0x00000000u
+#define QZ_DMC_RH_SWEEP_COUNT_SHIFT(s)         (16u * (unsigned)(s))
+#define QZ_DMC_RH_SWEEP_COUNT_MASK(s)          (0x0000FFFFu << (16u * (unsigned)(s)))
 
 #endif /* QZ_DMC_REGS_H */
