@@ -151,7 +151,7 @@ void Ddr5Model::read_faulted(const Ddr5Loc& loc, bool consume, uint64_t beats[kD
     for (int k = 0; k < kDdr5BeatsPerBurst; ++k) {
       uint64_t byte = (beats[k] >> (8 * d)) & 0xFF;
       byte = (byte & ~uint64_t(fault.stuck_zero)) | fault.stuck_one;
-      if (fault.dead) {
+      if (fault.dead && cycle_ >= fault.dead_from) {
         if (fault.dead_mode == DeadMode::kZeros) {
           byte = 0;
         } else if (fault.dead_mode == DeadMode::kOnes) {
@@ -211,11 +211,12 @@ void Ddr5Model::inject_stuck_lane(int rank, int device, int dq, bool value) {
   }
 }
 
-void Ddr5Model::inject_dead_device(int rank, int device, DeadMode mode) {
+void Ddr5Model::inject_dead_device(int rank, int device, DeadMode mode, uint64_t from_cycle) {
   check_device(rank, device, config_.num_ranks);
   Ddr5DeviceFault& fault = impl_->device_faults[size_t(rank)][size_t(device)];
   fault.dead = true;
   fault.dead_mode = mode;
+  fault.dead_from = from_cycle;
 }
 
 void Ddr5Model::clear_faults() {

@@ -30,6 +30,7 @@ Ddr5Model::Ddr5Model(const Ddr5Config& config, const Ddr5Timing& timing)
     throw std::invalid_argument("ddr5 model: num_ranks must be 1 or 2");
   }
   set_read_latency(config_.read_latency, config_.read_jitter);
+  set_rows_per_ref(config_.rows_per_ref);
   if (config_.write_latency < 1) {
     throw std::invalid_argument("ddr5 model: write latency must be at least 1");
   }
@@ -83,6 +84,13 @@ void Ddr5Model::set_refresh_limits(int postpone, int pullin) {
 void Ddr5Model::set_rh_threshold(int threshold, bool enable) {
   config_.rh_threshold = threshold;
   config_.rh_check = enable;
+}
+
+void Ddr5Model::set_rows_per_ref(int rows) {
+  if (rows < 1 || rows > kDdr5Rows) {
+    throw std::out_of_range("ddr5 model: rows per REF must be 1 to 65536");
+  }
+  config_.rows_per_ref = rows;
 }
 
 void Ddr5Model::set_row_remap(int logical_row, int physical_row) {
@@ -403,7 +411,44 @@ void Ddr5Model::Impl::check_closed(Ddr5Model& model, int rank, int index, int64_
     bank.open = false;
     bank.pre = pos;
   }
-  gap(model, rank, bg, ba, "tRP", bank.pre, pos, model.timing_.trp, command[0] == 'S' ? "PRE to SRE" : "PRE to REF");
+  std::string what = std::string("PRE to ") + command;
+  gap(model, rank, bg, ba, "tRP", bank.pre, pos, model.timing_.trp, what.c_str());
+}
+
+// A refresh in progress must end before SRE or PDE
+void Ddr5Model::Impl::check_refresh_done(Ddr5Model& model, int r, int64_t pos, const char* command) {
+  const Ddr5Rank& rank = ranks[size_t(r)];
+  std::string what = std::string("REFab to ") + command;
+  gap(model, r, -1, -1, "tRFC", rank.refab, pos, model.timing_.trfc1, what.c_str());
+  what = std::string("REFsb to ") + command;
+  for (int i = 0; i < kDdr5BanksPerGroup; ++i) {
+    gap(model, r, -1, i, "tRFCsb", rank.refsb[size_t(i)], pos, model.timing_.trfcsb, what.c_str());
+  }
+}
+
+// Read data still to return and write data still owed for a rank
+void Ddr5Model::Impl::check_quiet(Ddr5Model& model, int r, int64_t pos, const char* command) {
+  (void)pos;
+  std::string rule = command;
+  if (rule == "PDE") {
+    size_t reads = 0;
+    for (const ReadReturn& read : model.reads_) {
+      reads += read.rank == r;
+    }
+    if (reads != 0) {
+      char text[96];
+      std::snprintf(text, sizeof text, "PDE with %zu read(s) of the rank in flight", reads);
+      model.flag(r, -1, -1, rule, text);
+    }
+  }
+  // Write data in the cycle of the command counts as not sent
+  int64_t last = ranks[size_t(r)].wrdata_last;
+  if (last != kDdr5Never && last >= int64_t(model.cycle_)) {
+    char text[96];
+    std::snprintf(text, sizeof text, "%s before the write data of the rank ends in cycle %lld", command,
+                  static_cast<long long>(last));
+    model.flag(r, -1, -1, rule, text);
+  }
 }
 
 // Row commands
@@ -516,7 +561,7 @@ void Ddr5Model::Impl::row_command(Ddr5Model& model, const PhyOut& out, int64_t p
         count_refresh(model, r, i);
       }
       for (int index = 0; index < kDdr5BanksPerRank; ++index) {
-        refresh_rows(model, r, index, kDdr5RowsPerRef);
+        refresh_rows(model, r, index, model.config_.rows_per_ref);
       }
       break;
     }
@@ -549,7 +594,7 @@ void Ddr5Model::Impl::row_command(Ddr5Model& model, const PhyOut& out, int64_t p
       rank.refsb[size_t(ba)] = pos;
       count_refresh(model, r, ba);
       for (int g = 0; g < kDdr5BankGroups; ++g) {
-        refresh_rows(model, r, g * kDdr5BanksPerGroup + ba, kDdr5RowsPerRef);
+        refresh_rows(model, r, g * kDdr5BanksPerGroup + ba, model.config_.rows_per_ref);
       }
       break;
     }
@@ -558,12 +603,8 @@ void Ddr5Model::Impl::row_command(Ddr5Model& model, const PhyOut& out, int64_t p
       for (int index = 0; index < kDdr5BanksPerRank; ++index) {
         check_closed(model, r, index, pos, "SRE");
       }
-
-      // JEDEC requires a refresh to finish before SRE
-      gap(model, r, -1, -1, "tRFC", rank.refab, pos, t.trfc1, "REFab to SRE");
-      for (int i = 0; i < kDdr5BanksPerGroup; ++i) {
-        gap(model, r, -1, i, "tRFCsb", rank.refsb[size_t(i)], pos, t.trfcsb, "REFsb to SRE");
-      }
+      check_refresh_done(model, r, pos, "SRE");
+      check_quiet(model, r, pos, "SRE");
       rank.mode = Ddr5RankMode::kSelfRefresh;
       rank.sre = pos;
       break;
@@ -579,19 +620,34 @@ void Ddr5Model::Impl::row_command(Ddr5Model& model, const PhyOut& out, int64_t p
       // The device refreshed itself once per tREFI while in self-refresh. An
       // unknown entry time, as after a power loss, counts as a full tREFW.
       int64_t refreshes = (rank.sre == kDdr5Never) ? kDdr5Rows : (pos - rank.sre) / std::max(1, t.trefi);
-      if (refreshes * kDdr5RowsPerRef >= kDdr5Rows) {
+      int64_t rows = refreshes * model.config_.rows_per_ref;
+      if (rows >= kDdr5Rows) {
         refresh_rank(r);
+        for (Ddr5Bank& bank : rank.bank) {
+          bank.refresh_pointer = uint32_t((bank.refresh_pointer + uint64_t(rows)) % kDdr5Rows);
+        }
       } else {
         for (int index = 0; index < kDdr5BanksPerRank; ++index) {
-          refresh_rows(model, r, index, int(refreshes * kDdr5RowsPerRef));
+          refresh_rows(model, r, index, int(rows));
         }
       }
+
+      // The rank leaves self-refresh with no refresh debt
+      rank.elapsed = 0;
+      rank.intervals = 0;
+      rank.refreshes.fill(0);
+      rank.refsb_set = 0;
       rank.mode = Ddr5RankMode::kActive;
       rank.srx = pos;
       break;
     }
 
     case RowCmd::kPde:
+      for (int index = 0; index < kDdr5BanksPerRank; ++index) {
+        check_closed(model, r, index, pos, "PDE");
+      }
+      check_refresh_done(model, r, pos, "PDE");
+      check_quiet(model, r, pos, "PDE");
       if (t.rd_to_pde > 0) {
         gap(model, r, -1, -1, "tRDPDEN", rank.rd, pos, t.rd_to_pde, "RD to PDE");
       }
@@ -608,6 +664,7 @@ void Ddr5Model::Impl::row_command(Ddr5Model& model, const PhyOut& out, int64_t p
         break;
       }
       gap(model, r, -1, -1, "tCPDED", rank.pde, pos, t.tcpded, "PDE to PDX");
+      gap(model, r, -1, -1, "tPD", rank.pde, pos, t.tpd, "PDE to PDX");
       rank.mode = Ddr5RankMode::kActive;
       rank.pdx = pos;
       break;
@@ -682,6 +739,7 @@ void Ddr5Model::Impl::column_command(Ddr5Model& model, const PhyOut& out, int64_
 
     // Schedule the read data, in command order
     ReadReturn ret;
+    ret.rank = r;
     uint64_t latency = uint64_t(model.config_.read_latency);
     if (model.config_.read_jitter > 0) {
       latency += random() % uint64_t(model.config_.read_jitter + 1);
@@ -714,6 +772,7 @@ void Ddr5Model::Impl::column_command(Ddr5Model& model, const PhyOut& out, int64_
     uint64_t first = model.cycle_ + uint64_t(model.config_.write_latency);
     writes_due.push_back(Ddr5WriteDue{first, 0, loc});
     writes_due.push_back(Ddr5WriteDue{first + 1, 1, loc});
+    rank.wrdata_last = int64_t(first + 1);
   }
 
   // Auto-precharge is a PRE at the earliest point that every PRE rule of the

@@ -23,7 +23,7 @@ constexpr int kDdr5BeatsPerCycle = 8;
 constexpr int kDdr5BeatBits = 40;
 constexpr uint64_t kDdr5BeatMask = (uint64_t(1) << kDdr5BeatBits) - 1;
 
-// Rows refreshed in each bank by one REF (8192 REFs per tREFW)
+// Rows refreshed in each bank by one REF of a JEDEC device (8192 REFs per tREFW)
 constexpr int kDdr5RowsPerRef = kDdr5Rows / 8192;
 
 // 320-bit PHY data bus. Beat j of the cycle is in bits [40j+39:40j], and bit i
@@ -116,6 +116,7 @@ struct Ddr5Timing {
   int txs = 391;
   int tcksre = 20;
   int tcpded = 8;
+  int tpd = 10;
   int trefi = 4992;
 
   // Data burst length of BL16 in nCK
@@ -164,6 +165,13 @@ struct Ddr5Config {
   bool rh_check = true;
   int rh_threshold = 4096;
 
+  // Rows that one REF refreshes in every bank it covers, walking a refresh
+  // pointer per bank. This is a property of the modeled device: a JEDEC
+  // device refreshes 8 rows per REF, so every row once in 8192 REFs (tREFW).
+  // A larger value models a device with a shorter refresh window of
+  // 65536 / rows_per_ref REFs, for example 4096 for a window of 16 REFs.
+  int rows_per_ref = kDdr5RowsPerRef;
+
   // Contents of never-written locations: the documented pattern or zero
   bool zero_fill = false;
   uint64_t pattern_seed = 0x5155455A4F4E3544ull;
@@ -178,10 +186,12 @@ struct Ddr5Config {
 // One broken rule. The rule tag is the JEDEC name of a timing (tRCD, tRP,
 // tRAS, tRC, tRTP, tWR, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tCCD_L_WR,
 // tWTR_S, tWTR_L, tRTW, tRTRS, tRFC, tRFCsb, tREFSBRD, tXP, tXS, tCKSRE,
-// tCPDED, tRDPDEN, tWRPDEN) or one of STATE (bank or rank state), CMD
+// tCPDED, tPD, tRDPDEN, tWRPDEN) or one of STATE (bank or rank state), CMD
 // (unknown code or field), WRDATA (write data cycle), REFDEBT, REFPULLIN,
-// REFSB_ORDER (a bank index refreshed twice in one REFsb set) and RH (victim
-// row past the threshold).
+// REFSB_ORDER (a bank index refreshed twice in one REFsb set), PDE (power-down
+// entry with a read of the rank in flight or its write data not sent), SRE
+// (self-refresh entry with write data of the rank not sent) and RH (victim row
+// past the threshold).
 struct Ddr5Violation {
   uint64_t cycle = 0;
   int rank = -1;
@@ -235,8 +245,17 @@ class Ddr5Model {
   // the controller is enabled). A rank in self-refresh starts counting at SRX.
   void start_refresh_clock();
 
-  // Puts a rank into self-refresh without a command, as after a power loss
-  // that followed an ADR
+  // Self-refresh
+  //
+  // A rank in self-refresh refreshes itself, rows_per_ref rows of every bank
+  // per tREFI spent there, continuing at its refresh pointers. The model
+  // applies these refreshes to the victim counts at SRX, and a stay of a
+  // whole refresh window or more, or of unknown length, clears every victim
+  // count of the rank. The refresh debt clock stops at SRE and restarts at 0
+  // on SRX, and the REFsb set starts empty.
+  //
+  // force_self_refresh puts a rank into self-refresh without a command, as
+  // after a power loss that followed an ADR.
   void force_self_refresh(int rank);
   bool in_self_refresh(int rank) const;
   bool in_power_down(int rank) const;
@@ -250,6 +269,7 @@ class Ddr5Model {
   void set_write_latency(int cycles) { config_.write_latency = cycles; }
   void set_refresh_limits(int postpone, int pullin);
   void set_rh_threshold(int threshold, bool enable = true);
+  void set_rows_per_ref(int rows);
   const Ddr5Config& config() const { return config_; }
 
   // Row remap of the row-hammer check. Row address r on the PHY is the
@@ -286,11 +306,12 @@ class Ddr5Model {
   // read of loc (any location of the rank when loc is null) and is then
   // gone. A stuck cell forces the bits of mask to value on every read of
   // loc. A stuck lane forces DQ bit dq of a device on every read of the
-  // rank. A dead device drives zeros, ones or random bytes.
+  // rank. A dead device drives zeros, ones or random bytes on every RD issued
+  // in or after cycle from_cycle, so a test can let it die mid-run.
   void inject_transient(int rank, int device, const Ddr5Loc* loc, int beat, uint8_t mask);
   void inject_stuck_cell(int rank, int device, const Ddr5Loc& loc, int beat, uint8_t mask, bool value);
   void inject_stuck_lane(int rank, int device, int dq, bool value);
-  void inject_dead_device(int rank, int device, DeadMode mode);
+  void inject_dead_device(int rank, int device, DeadMode mode, uint64_t from_cycle = 0);
   void clear_faults();
   size_t pending_transients() const;
 
@@ -322,6 +343,7 @@ class Ddr5Model {
   Ddr5Stats stats_;
 
   struct ReadReturn {
+    int rank = 0;
     uint64_t first_cycle = 0;
     uint64_t beats[kDdr5BeatsPerBurst] = {};
   };

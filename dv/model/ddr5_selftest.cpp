@@ -310,11 +310,20 @@ void test_timing() {
     b.row(4, RowCmd::kPdx);
     b.act(4 + uint64_t(g), 0, 0, 0, 10);
   });
-  gap_test("PDX to RD", "tXP", 2, [](Bench& b, int g) {
-    b.act(0, 0, 0, 0, 10);
-    b.row(4, RowCmd::kPde);
-    b.row(8, RowCmd::kPdx);
-    b.rd(8 + uint64_t(g), 0, 0, 0);
+  gap_test("PDX to REFab", "tXP", 3, [](Bench& b, int g) {
+    b.row(0, RowCmd::kPde);
+    b.row(4, RowCmd::kPdx);
+    b.row(4 + uint64_t(g), RowCmd::kRefAb);
+  });
+  gap_test("PDX to PDE", "tXP", 3, [](Bench& b, int g) {
+    b.row(0, RowCmd::kPde);
+    b.row(4, RowCmd::kPdx);
+    b.row(4 + uint64_t(g), RowCmd::kPde);
+  });
+  gap_test("SRX to PDE", "tXS", 98, [](Bench& b, int g) {
+    b.row(0, RowCmd::kSre);
+    b.row(10, RowCmd::kSrx);
+    b.row(10 + uint64_t(g), RowCmd::kPde);
   });
   gap_test("SRX to ACT", "tXS", 98, [](Bench& b, int g) {
     b.row(0, RowCmd::kSre);
@@ -325,20 +334,77 @@ void test_timing() {
     b.row(0, RowCmd::kSre);
     b.row(uint64_t(g), RowCmd::kSrx);
   });
-  gap_test("PDE to PDX", "tCPDED", 2, [](Bench& b, int g) {
+  gap_test("PDE to PDX", "tPD", 3, [](Bench& b, int g) {
     b.row(0, RowCmd::kPde);
     b.row(uint64_t(g), RowCmd::kPdx);
   });
-  gap_test("RD to PDE", "tRDPDEN", 9, [](Bench& b, int g) {
-    b.act(0, 0, 0, 0, 10);
-    b.rd(5, 0, 0, 0);
-    b.row(5 + uint64_t(g), RowCmd::kPde);
+  Ddr5Timing short_pd;
+  short_pd.tpd = 0;
+  gap_test("PDE to PDX with no tPD", "tCPDED", 2, [](Bench& b, int g) {
+    b.row(0, RowCmd::kPde);
+    b.row(uint64_t(g), RowCmd::kPdx);
+  }, quiet_config(), short_pd);
+  Ddr5Timing long_cpded;
+  long_cpded.tcpded = 16;
+  gap_test("PDE to PDX with tCPDED above tPD", "tCPDED", 4, [](Bench& b, int g) {
+    b.row(0, RowCmd::kPde);
+    b.row(uint64_t(g), RowCmd::kPdx);
+  }, quiet_config(), long_cpded);
+  gap_test("PRE to PDE", "tRP", 6, [](Bench& b, int g) {
+    b.act(0, 0, 2, 1, 10);
+    b.pre(20, 0, 2, 1);
+    b.row(20 + uint64_t(g), RowCmd::kPde);
   });
-  gap_test("WR to PDE", "tWRPDEN", 18, [](Bench& b, int g) {
+  gap_test("RDA to PDE", "tRP", 16, [](Bench& b, int g) {
     b.act(0, 0, 0, 0, 10);
-    b.wr(5, 0, 0, 0);
-    b.row(5 + uint64_t(g), RowCmd::kPde);
+    b.rd(5, 0, 0, 0, 0, true);
+    b.row(uint64_t(g), RowCmd::kPde);
   });
+  gap_test("WRA to PDE", "tRP", 28, [](Bench& b, int g) {
+    b.act(0, 0, 0, 0, 10);
+    b.wr(5, 0, 0, 0, 0, true);
+    b.row(uint64_t(g), RowCmd::kPde);
+  });
+  gap_test("REFab to PDE", "tRFC", 95, [](Bench& b, int g) {
+    b.row(0, RowCmd::kRefAb);
+    b.row(uint64_t(g), RowCmd::kPde);
+  });
+  gap_test("REFsb to PDE", "tRFCsb", 42, [](Bench& b, int g) {
+    b.row(0, RowCmd::kRefSb, 0, 0, 3);
+    b.row(uint64_t(g), RowCmd::kPde);
+  });
+  gap_test("PRE to SRE", "tRP", 6, [](Bench& b, int g) {
+    b.act(0, 0, 6, 3, 10);
+    b.row(20, RowCmd::kPreAb);
+    b.row(20 + uint64_t(g), RowCmd::kSre);
+  });
+  gap_test("REFab to SRE", "tRFC", 95, [](Bench& b, int g) {
+    b.row(0, RowCmd::kRefAb);
+    b.row(uint64_t(g), RowCmd::kSre);
+  });
+  gap_test("REFsb to SRE", "tRFCsb", 42, [](Bench& b, int g) {
+    b.row(0, RowCmd::kRefSb, 0, 0, 1);
+    b.row(uint64_t(g), RowCmd::kSre);
+  });
+  Ddr5Config slow_read = quiet_config();
+  slow_read.read_latency = 30;
+  gap_test("RDA to PDE with a long read latency", "PDE", 37, [](Bench& b, int g) {
+    b.act(0, 0, 0, 0, 10);
+    b.rd(5, 0, 0, 0, 0, true);
+    b.row(uint64_t(g), RowCmd::kPde);
+  }, slow_read);
+  Ddr5Config slow_write = quiet_config();
+  slow_write.write_latency = 40;
+  gap_test("WRA to PDE with a long write latency", "PDE", 47, [](Bench& b, int g) {
+    b.act(0, 0, 0, 0, 10);
+    b.wr(5, 0, 0, 0, 0, true);
+    b.row(uint64_t(g), RowCmd::kPde);
+  }, slow_write);
+  gap_test("WRA to SRE with a long write latency", "SRE", 47, [](Bench& b, int g) {
+    b.act(0, 0, 0, 0, 10);
+    b.wr(5, 0, 0, 0, 0, true);
+    b.row(uint64_t(g), RowCmd::kSre);
+  }, slow_write);
   gap_test("RDA to ACT", "tRP", 16, [](Bench& b, int g) {
     b.act(0, 0, 0, 0, 10);
     b.rd(5, 0, 0, 0, 0, true);
@@ -473,11 +539,51 @@ void test_state() {
   }
   {
     Bench b;
-    b.act(0, 0, 0, 0, 10);
-    b.row(10, RowCmd::kPde);
-    b.rd(12, 0, 0, 0);
+    b.row(0, RowCmd::kPde);
+    b.rd(5, 0, 0, 0);
     b.run_plan();
     expect_rule("RD to a rank in power-down", b, "STATE");
+  }
+  for (RowCmd cmd : {RowCmd::kAct, RowCmd::kPre, RowCmd::kPreAb, RowCmd::kRefAb, RowCmd::kRefSb, RowCmd::kPde,
+                     RowCmd::kSrx}) {
+    Bench b;
+    b.row(0, RowCmd::kPde);
+    b.row(5, cmd);
+    b.run_plan();
+    expect_rule("row command " + std::to_string(int(cmd)) + " to a rank in power-down", b, "STATE");
+  }
+  for (RowCmd cmd : {RowCmd::kAct, RowCmd::kPreSb, RowCmd::kRefSb, RowCmd::kSre, RowCmd::kPde, RowCmd::kPdx}) {
+    Bench b;
+    b.row(0, RowCmd::kSre);
+    b.row(10, cmd);
+    b.run_plan();
+    expect_rule("row command " + std::to_string(int(cmd)) + " to a rank in self-refresh", b, "STATE");
+  }
+  {
+    Bench b;
+    b.row(0, RowCmd::kSre);
+    b.wr(10, 0, 0, 0);
+    b.run_plan();
+    expect_rule("WR to a rank in self-refresh", b, "STATE");
+  }
+  {
+    Bench b;
+    b.act(0, 0, 3, 3, 10);
+    b.rd(5, 0, 3, 3, 7, true);
+    b.row(17, RowCmd::kPde);
+    b.row(20, RowCmd::kPdx);
+    b.act(23, 0, 3, 3, 11);
+    b.wr(28, 0, 3, 3, 1, true);
+    b.row(56, RowCmd::kPde);
+    b.row(59, RowCmd::kPdx);
+    b.row(62, RowCmd::kRefAb);
+    b.row(157, RowCmd::kSre);
+    b.row(162, RowCmd::kSrx);
+    b.act(260, 0, 3, 3, 12);
+    b.rd(265, 0, 3, 3, 1);
+    b.run_plan();
+    expect_clean("power-down and self-refresh at their minimum spacing", b);
+    check(b.returns.size() == 4, "reads around power-down return");
   }
   {
     Bench b;
@@ -501,11 +607,9 @@ void test_state() {
   {
     Bench b;
     b.act(0, 0, 0, 0, 10);
-    b.row(4, RowCmd::kPde);
-    b.row(8, RowCmd::kPdx);
-    b.rd(11, 0, 0, 0);
+    b.row(20, RowCmd::kPde);
     b.run_plan();
-    expect_clean("active power-down keeps the row open", b);
+    expect_rule("PDE with a bank open", b, "STATE");
   }
   {
     Bench b(quiet_config(2));
@@ -830,6 +934,40 @@ void test_refresh() {
     b.run_to(10 * interval);
     expect_clean("no debt before the refresh clock starts", b);
   }
+  {
+    Bench b;
+    b.model.start_refresh_clock();
+    b.row(4 * interval + 10, RowCmd::kSre);
+    b.row(4 * interval + 20, RowCmd::kSrx);
+    b.run_to(10 * interval - 1);
+    expect_clean("debt of four intervals is dropped at SRX", b);
+    b.run_to(10 * interval + 100);
+    expect_rule("six intervals after SRX without refresh", b, "REFDEBT");
+  }
+  {
+    Bench b;
+    b.model.start_refresh_clock();
+    b.row(3 * interval, RowCmd::kSre);
+    b.row(3 * interval + 10, RowCmd::kSrx);
+    for (uint64_t i = 0; i < 5; ++i) {
+      b.row(3 * interval + 200 + 100 * i, RowCmd::kRefAb);
+    }
+    b.run_plan();
+    expect_clean("five refreshes pulled in after SRX", b);
+    b.row(b.model.cycle() + 10, RowCmd::kRefAb);
+    b.run_plan();
+    expect_rule("sixth refresh pulled in after SRX", b, "REFPULLIN");
+  }
+  {
+    Bench b;
+    b.row(0, RowCmd::kRefSb, 0, 0, 0);
+    b.row(50, RowCmd::kRefSb, 0, 0, 1);
+    b.row(100, RowCmd::kSre);
+    b.row(110, RowCmd::kSrx);
+    b.row(210, RowCmd::kRefSb, 0, 0, 0);
+    b.run_plan();
+    expect_clean("REFsb set starts empty after SRX", b);
+  }
 }
 
 // Row-hammer victims
@@ -942,6 +1080,78 @@ void test_row_hammer() {
     b.run_plan();
     expect_clean("self-refresh refreshes rows", b);
   }
+  {
+    Ddr5Config config = quiet_config();
+    config.rh_threshold = 10;
+    Bench b(config);
+    uint64_t at = hammer(b, 0, 100, 10);
+    b.row(at, RowCmd::kSre);
+    b.row(at + 2 * 1248 + 5, RowCmd::kSrx);
+    hammer(b, at + 2 * 1248 + 200, 100, 1);
+    b.run_plan();
+    expect_rule("two intervals of self-refresh cover rows 0 to 15 only", b, "RH");
+  }
+  {
+    Ddr5Config config = quiet_config();
+    config.rh_threshold = 10;
+    Bench b(config);
+    uint64_t at = hammer(b, 0, 100, 10);
+    b.row(at, RowCmd::kSre);
+    b.row(at + 13 * 1248 + 5, RowCmd::kSrx);
+    hammer(b, at + 13 * 1248 + 200, 100, 10);
+    b.run_plan();
+    expect_clean("thirteen intervals of self-refresh reach the victims", b);
+  }
+  {
+    Ddr5Config config = quiet_config();
+    config.rh_threshold = 10;
+    Bench b(config);
+    hammer(b, 0, 30000, 10);
+    b.run_plan();
+    b.model.force_self_refresh(0);
+    b.model.controller_reset(false);
+    b.row(b.model.cycle() + 5, RowCmd::kSrx);
+    hammer(b, b.model.cycle() + 200, 30000, 10);
+    b.run_plan();
+    expect_clean("self-refresh of unknown length refreshes every row", b);
+  }
+  for (int refs : {14, 15}) {
+    Ddr5Config config = quiet_config();
+    config.rh_threshold = 15;
+    config.rows_per_ref = 4096;
+    Bench b(config);
+    uint64_t at = hammer(b, 0, 60000, 10);
+    for (int i = 0; i < refs; ++i) {
+      b.row(at + 100 * uint64_t(i), RowCmd::kRefAb);
+    }
+    hammer(b, at + 100 * 16, 60000, 10);
+    b.run_plan();
+    if (refs == 15) {
+      expect_clean("fifteen REFs of 4096 rows reach row 60001", b);
+    } else {
+      expect_rule("fourteen REFs of 4096 rows fall short of row 60001", b, "RH");
+    }
+  }
+  {
+    Ddr5Config config = quiet_config();
+    config.rh_threshold = 15;
+    Bench b(config);
+    b.model.set_rows_per_ref(8192);
+    uint64_t at = hammer(b, 0, 16500, 10);
+    std::vector<uint32_t> counts;
+    for (int set = 0; set < 3; ++set) {
+      at = std::max(at, b.model.cycle());
+      for (int index : {0, 1, 3, 2}) {
+        b.row(at, RowCmd::kRefSb, 0, 0, index);
+        at += 50;
+      }
+      b.run_plan();
+      counts.push_back(b.model.victim_count(0, 1, 2, 16501, -1));
+    }
+    expect_clean("three REFsb sets of 8192 rows", b);
+    check(counts == std::vector<uint32_t>{10, 10, 0},
+          "only the third REFsb of bank index 2 reaches row 16501 at 8192 rows per REF");
+  }
 }
 
 // Faults on reads
@@ -1025,6 +1235,15 @@ void test_faults() {
       differing += byte != ((beats[k % 16] >> 24) & 0xFF);
     }
     check(ok && differing > 8, "dead device mode " + std::to_string(int(mode)) + " drives device 3 only");
+  }
+  {
+    Bench b;
+    b.model.write_raw(loc, beats);
+    b.model.inject_dead_device(0, 2, DeadMode::kZeros, 6);
+    std::vector<uint64_t> got = read_twice(b);
+    uint64_t dead = beats[3] & ~(uint64_t(0xFF) << 16);
+    check(got.size() == 32 && got[3] == beats[3] && got[16 + 3] == dead,
+          "a device dying in cycle 6 spares the RD of cycle 5 and not the RD of cycle 7");
   }
   {
     Bench b;

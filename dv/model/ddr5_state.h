@@ -42,6 +42,9 @@ struct Ddr5Rank {
   int64_t rd = kDdr5Never;
   int64_t wr = kDdr5Never;
 
+  // Controller cycle of the last write-data cycle owed to the rank
+  int64_t wrdata_last = kDdr5Never;
+
   int64_t refab = kDdr5Never;
   std::array<int64_t, kDdr5BanksPerGroup> refsb;
   unsigned refsb_set = 0;
@@ -69,6 +72,7 @@ struct Ddr5Rank {
     faw.fill(kDdr5Never);
     faw_next = 0;
     rd = wr = kDdr5Never;
+    wrdata_last = kDdr5Never;
     refab = kDdr5Never;
     refsb.fill(kDdr5Never);
     refsb_set = 0;
@@ -101,6 +105,7 @@ struct Ddr5DeviceFault {
   uint8_t stuck_one = 0;
   bool dead = false;
   DeadMode dead_mode = DeadMode::kZeros;
+  uint64_t dead_from = 0;
 };
 
 struct Ddr5WriteDue {
@@ -141,6 +146,8 @@ struct Ddr5Model::Impl {
   void count_refresh(Ddr5Model& model, int rank, int bank_index);
   void refresh_rows(Ddr5Model& model, int rank, int index, int rows);
   void refresh_rank(int rank);
+  void check_quiet(Ddr5Model& model, int rank, int64_t pos, const char* command);
+  void check_refresh_done(Ddr5Model& model, int rank, int64_t pos, const char* command);
   void activate_row(Ddr5Model& model, int rank, int index, int row);
   void gap(Ddr5Model& model, int rank, int bg, int bank, const char* rule, int64_t earlier,
            int64_t later, int minimum, const char* what);
