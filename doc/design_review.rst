@@ -5,7 +5,9 @@ The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and reported only faults
 they could show with a failing case. A second review of the plan added the
 cases D1 to D6, and the tests and the synthesis runs found V1 to V6 in
-the design as built. Each row below gives the failing case in short, its severity,
+the design as built. The extension with the recovery engine, the scrubber,
+the row-hammer tracker and the ADR drain with power-down was reviewed in the
+same way before its RTL, which added E1 to E17. Each row below gives the failing case in short, its severity,
 the fix taken into the design or the specification, and the test or run that
 covers it. A test named in the last column is in the test plan (the testbench
 README); where it does not exist yet, or cannot run because its unit is not
@@ -228,3 +230,125 @@ built, the row says so.
      - ``make synth-unit`` for ``qz_rob``, ``qz_fe`` and ``qz_sched``, and
        ``make synth-large``, which still misses by 12.4 ps on one
        reorder-buffer path (a known issue).
+   * - E1
+     - Line L is stored poisoned. A partial write to L merges over the
+       signature after a clean RMW read, is written as normal data, and the
+       other 56 signature bytes later read back with OKAY.
+     - high
+     - An RMW read that returns a stored-poisoned line poisons its entry, which
+       is written as the signature with a stored-poison record and forwards
+       poison.
+     - Planned test ``ecc_stored_poison`` (partial write to a poisoned line).
+   * - E2
+     - A dead device aliases to a single-bit correction of a device with a
+       stuck cell. The pattern test fails both devices and the miscorrected
+       data is written back and released as verified.
+     - high
+     - Several failing devices store the poison signature whatever step 2 gave.
+     - Recovery unit testbench, two failing devices.
+   * - E3
+     - A reset during the pattern steps leaves all zeros in the line, a valid
+       codeword, so the line later reads as zero data with OKAY.
+     - high
+     - The pattern pair is data 0 with check byte 0x03 and its complement, each
+       with a nonzero even-weight syndrome in every beat, checked against H by
+       ``make test``.
+     - Parity-check matrix proof. Planned reset-during-isolation test.
+   * - E4
+     - ADR during the resume start-up, after the first SRX and before RUNNING,
+       raises o_adr_done at once with a rank out of self-refresh.
+     - high
+     - The shortcut for a controller that has not started applies only before
+       its first command. After an SRX the drain waits T_XS and sends SRE.
+     - Planned test ``adr_special``.
+   * - E5
+     - Four host ACTs in four cycles each reach the threshold while the trigger
+       queue shows five free places, because no verdict is out yet, and the
+       queue overflows.
+     - high
+     - The free places are counted less the ACTs whose verdict is pending.
+     - Tracker unit testbench, queue assertion.
+   * - E6
+     - Rows 8 and 4096 share both hashes. Once row 8 is in the table, row 4096
+       starts above the threshold and never triggers under the wording "brings
+       the estimate to".
+     - high
+     - A row not in the table triggers on any ACT after which its estimate is
+       at least the threshold. h1 is the top nine row bits, so the hash pair is
+       one-to-one.
+     - Tracker unit testbench. Planned test ``rh_decoy_flood``.
+   * - E7
+     - RH_THRESHOLD of 1 to 3 makes every neighbor refresh trigger more than it
+       clears, so mitigation never ends and an ADR drain never finishes.
+     - medium
+     - Values 1 to 15 act as 16.
+     - Tracker unit testbench.
+   * - E8
+     - Pending sweeps of several banks make the drain far longer than the one
+       sweep that the bound counted.
+     - high
+     - The drain finishes every running and pending sweep and the bound counts
+       them all, with 32 per rank as the worst case.
+     - Planned test ``adr_during_mitigation``.
+   * - E9
+     - A sweep takes 65,536 times T_RAS + T_RP plus the refreshes of the rank,
+       not 65,536 times T_RC.
+     - medium
+     - The specification gives the sweep duration with both terms and the
+       refresh stretch.
+     - Planned test ``rh_table_overflow`` (measured sweep time).
+   * - E10
+     - The drain bound depends on the PHY read latency, which no register
+       gives, and a drain can owe an isolation for every RMW read.
+     - medium
+     - The bound takes the PHY read latency as a property of the PHY and counts
+       the running, the queued and one isolation per RMW read.
+     - Planned test ``adr_full_queue``.
+   * - E11
+     - A registered PRE of the tracker whose bank a forced REFab closed is
+       never taken and the bank stays held.
+     - medium
+     - Every requester forms its request again from the bank table each cycle,
+       dropping a PRE of a closed bank and turning a column request back into
+       an ACT.
+     - Scheduler testbench. Tracker unit testbench.
+   * - E12
+     - Software marks device 1 during an isolation's pattern steps, and the
+       isolation then marks device 3 over it.
+     - medium
+     - Before marking, the isolation reads the mark again and skips if one is
+       set.
+     - Recovery unit testbench.
+   * - E13
+     - A mark that takes effect between the two data cycles of a line mixes
+       normal and erasure decoding and releases an aliased correction.
+     - medium
+     - The mark is sampled with the first data cycle and kept for the line.
+     - PHY-interface testbench. Planned test ``mark_in_flight``.
+   * - E14
+     - A line with a hard single-bit fault needs an isolation on every read, so
+       a few such lines keep the isolation queue full and reads behind them get
+       poison.
+     - medium
+     - A table of the last 16 hard single-bit faults per subchannel releases a
+       matching correction at once.
+     - Planned test ``ecc_case_a``.
+   * - E15
+     - A reset between the SRE of two ranks leaves one rank in self-refresh and
+       one awake, and neither start mode is legal.
+     - medium
+     - CTRL.AWAKE_RANKS names the ranks that get no SRX in the resume mode.
+     - Planned test ``adr_special``.
+   * - E16
+     - RH_WINDOW equal to tREFW lets a victim see more than the threshold when
+       refreshes are postponed and pulled in.
+     - low
+     - RH_WINDOW must be at least tREFW plus (POSTPONE + PULLIN) times T_REFI.
+       The reset value meets it.
+     - Specification only.
+   * - E17
+     - A reset clears the tracker while the DRAM keeps its rows, so a row can
+       take almost twice the threshold across the reset.
+     - low
+     - The limit is specified to hold from tREFW after the tracker starts.
+     - Specification only. The device model starts its victim counts at enable.

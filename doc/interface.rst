@@ -233,7 +233,9 @@ You start the controller as follows:
    and every bank is closed. The controller runs at once.
 5. In the resume mode (``START_MODE`` 1) the ranks are in self-refresh from an
    earlier ADR. The controller issues SRX to each rank, waits ``T_XS`` and then
-   runs. This is how you read back the journal after a power loss.
+   runs. This is how you read back the journal after a power loss. A reset
+   that came in the middle of an ADR's SRE sequence can leave some ranks out
+   of self-refresh. Name them in ``CTRL.AWAKE_RANKS`` and they get no SRX.
 6. ``STATUS.RUNNING`` is set and the AXI readies may rise.
 
 An access can be presented in the first cycle after ``STATUS.RUNNING`` is set
@@ -722,8 +724,9 @@ A log record names the lowest beat with a nonzero syndrome and its syndrome.
 Its device field is the device of the flipped bit for a single-bit
 correction, the marked device for an erasure correction, and 0 for an
 uncorrectable line. Every field is 0 for a clean line. The decode mode is
-chosen when the data returns, so reads in flight when a device is marked are
-decoded with the new mark.
+chosen with the first data cycle of a line and kept for its second cycle and
+its verdict, so a line whose first data cycle comes after the mark is
+decoded with the new mark, reads in flight included.
 
 Stored poison
 ~~~~~~~~~~~~~
@@ -746,7 +749,10 @@ isolation runs, the read waits for it to end and reads again, as in
 uncorrectable pair returns poison.
 
 An RMW read whose line is uncorrectable twice requests an isolation and waits
-for it. A partial write whose old line is still uncorrectable after an
+for it. An RMW read that returns a stored-poisoned line makes its entry
+poisoned: the line is written as the poison signature with a stored-poison
+record, and a read answered from the entry returns poison. The poison stays
+until a full-line write replaces it. A partial write whose old line is still uncorrectable after an
 isolation of that line has ended is merged over the best-effort old bytes and
 stored poisoned, so acknowledged bytes are never silently replaced by stale
 data. The record of type stored poison names the line.
@@ -758,8 +764,12 @@ A corrected line in a rank without a marked device is provisional, because a
 multi-bit error inside one device can alias to the single-bit syndrome of
 another device. Its data is not released. The read requests an isolation of
 its line, waits for it, and reads again. A corrected line is released when
-its rank has a marked device (erasure decoding), or when an isolation of that
-very line has ended since the read started waiting. A host read, an RMW read
+its rank has a marked device (erasure decoding), when an isolation of that
+very line has ended since the read started waiting, or when its correction is
+a known hard single-bit fault. Each subchannel keeps the last 16 hard
+single-bit faults that isolations found (rank, line, beat and bit). A
+correction of exactly that bit of that line is released at once and counted
+as any correction. A host read, an RMW read
 and a scrub read follow the same rule.
 
 Waiting reads
@@ -792,10 +802,13 @@ of line ``L`` in rank ``r`` runs in this order:
    or the verdict is clean, skip to step 5 with nothing to write (result
    skipped or clean). Otherwise keep the raw 640-bit line, the corrected data
    and, for a single-bit correction, the beat and bit that were corrected.
-3. Write the raw all-zeros pattern to ``L`` with ECC bypassed (every one of
-   the 640 bits 0), read it back raw, then do the same with all-ones. A device
-   fails when any bit of its lanes in any of the 16 beats of either read-back
-   differs from the pattern.
+3. Write the raw pattern A to ``L`` with ECC bypassed, read it back raw, then
+   do the same with its complement. Pattern A has data 0 and check byte 0x03
+   in every beat. Both patterns have a nonzero even-weight syndrome in every
+   beat (``make test`` checks this against ``H``), so a line left with a
+   pattern by a reset reads as uncorrectable, never as data. Every bit is
+   written once as 0 and once as 1. A device fails when any bit of its lanes
+   in any of the 16 beats of either read-back differs from the pattern.
 4. Classify:
 
    .. list-table::
@@ -816,8 +829,12 @@ of line ``L`` in rank ``r`` runs in this order:
         - the raw line saved in step 2, unchanged
       * - Two or more devices fail
         - several devices, nothing marked
-        - the corrected data, or the poison signature if step 2 was
-          uncorrectable
+        - the poison signature, because the correction of step 2 cannot be
+          trusted
+
+   Before a mark is set, the valid bit of the rank's mark is read again. If
+   software or another isolation has set it since step 2, the result is
+   skipped, nothing is marked and the saved raw line is written back.
 
 5. Write back as the table says (the poison signature and the corrected data
    with normal encoding, the saved raw line with ECC bypassed), log the
@@ -870,7 +887,10 @@ and hash. The hashes of row ``r`` (16 bits) are:
 .. code-block:: text
 
    h0(r) = r[8:0] ^ {2'b00, r[15:9]}
-   h1(r) = r[15:7] ^ {r[0], r[1], r[2], r[3], r[4], r[5], r[6], 2'b00}
+   h1(r) = r[15:7]
+
+The pair of hashes is one-to-one on the row, so two rows never share both
+counters.
 
 Each counter holds the count of the current window, the count of the previous
 window and a two-bit epoch tag. The epoch advances every ``RH_WINDOW`` cycles
@@ -886,16 +906,23 @@ The size follows from the reset values. A bank takes at most one ACT per
 cycles. 512 counters times the default ``RH_THRESHOLD`` of 4,096 is
 2,097,152, more than twice that peak, so random traffic rarely brings a
 counter near the threshold. ``RH_WINDOW`` must be at least tREFW (8,192 times
-``T_REFI``). A smaller value is used as written, but a row can then see more
-than the threshold between two refreshes. 0 stops the epoch.
+``T_REFI``) plus ``(REF.POSTPONE + REF.PULLIN)`` times ``T_REFI``, because
+postponed and pulled-in refreshes stretch the time between two refreshes of a
+row. The reset value meets this. A smaller value is used as written, but a row
+can then see more than the threshold between two refreshes. 0 stops the
+epoch. A reset clears the tracker, so the limit holds from tREFW after the
+tracker has started, by which time periodic refresh has refreshed every
+row.
 
 Each rank has a recent-aggressor table of 16 entries, each holding a bank, a
 row and the exact count of that row's own ACTs since its last neighbor
-refresh. For a row in the table the exact count replaces the estimate. The
-ACT that brings the estimate of a row not in the table to ``RH_THRESHOLD``
-enters the row with count 0 and triggers a neighbor refresh. The ACT that
-brings the exact count to ``RH_THRESHOLD`` resets it to 0 and triggers. An
-``RH_THRESHOLD`` of 0 turns triggering off.
+refresh. For a row in the table the exact count replaces the estimate. An
+ACT of a row not in the table after which its estimate is at least
+``RH_THRESHOLD`` enters the row with count 0 and triggers a neighbor refresh.
+The ACT that brings the exact count to ``RH_THRESHOLD`` resets it to 0 and
+triggers. An ``RH_THRESHOLD`` of 0 turns triggering off, and values 1 to 15
+act as 16, because a neighbor refresh adds four ACTs and a cascade of
+triggers dies out only when a trigger removes more counts than it adds.
 
 A neighbor refresh of row ``R`` maps ``R`` through the remap table to its
 physical row ``P`` (an entry whose logical row is ``R``, or ``P = R``). For
@@ -907,16 +934,18 @@ Each is activated and precharged, in that order. From the ACT that triggers
 until the last of its PREs, no other requester activates that bank, and the
 bank of every queued trigger is held in the same way. Triggers wait in a
 queue of eight per subchannel and run one at a time, oldest first. While the
-queue has fewer than five free places, only mitigation ACTs are issued in the
-subchannel, so the ACTs of a running refresh always find room for what they
-trigger.
+queue's free places, less the ACTs whose verdict is still pending, are fewer
+than five, only mitigation ACTs are issued in the subchannel, so the ACTs of a
+running refresh always find room for what they trigger.
 
 When a row must enter a full table, the entry with the lowest exact count
 (lowest index on a tie) is evicted and its bank is swept. The bank is held,
 every row 0 to 65,535 is activated and precharged once without being counted,
-and the bank's counters and table entries are then cleared. At the reference
-timing a sweep takes 65,536 times ``T_RC``, 1,048,576 cycles (3.3 ms), and
-other banks keep working. Sweeps of a subchannel run one at a time, oldest
+and the bank's counters and table entries are then cleared. A
+sweep takes 65,536 times ``max(T_RC, T_RAS + T_RP)`` cycles, stretched by the
+refreshes of the rank by ``T_REFI / (T_REFI - T_RFC - T_RP)``. At the
+reference timing that is about 1.21 million cycles (3.8 ms). Other banks keep
+working. Sweeps of a subchannel run one at a time, oldest
 first. A sweep gives a log record of type row-hammer sweep with the evicted
 row.
 
@@ -959,10 +988,11 @@ rank leaving self-refresh starts with no refresh debt.
 
 Special cases:
 
-* ADR while the controller has not started (``STATUS.RUNNING`` never set
-  since the last reset, or ``i_phy_init_done`` still low) raises
-  ``o_adr_done`` two cycles after the synchronized request and sends no
-  command. An enable written during such an ADR takes effect when
+* ADR while the controller has not started (no command sent since the last
+  reset) raises ``o_adr_done`` two cycles after the synchronized request and
+  sends no command. Once the resume start mode has sent its first SRX, an ADR
+  waits ``T_XS`` and sends SRE to every rank that is out of self-refresh
+  before ``o_adr_done`` rises. An enable written during such an ADR takes effect when
   ``i_adr_req`` falls.
 * ADR while ``CTRL.ENABLE`` is 0 but requests are still in flight drains as
   above.
@@ -972,10 +1002,14 @@ Special cases:
   with ``START_MODE`` 1 (resume) to send SRX, as after a power loss.
 
 The drain time, from ``i_adr_req`` to ``o_adr_done``, is bounded by the
-programmed timings. The reference model derives the bound from the write
-queue depth, the RMW reads, the turnarounds, the refreshes that fall due, the
-neighbor refreshes that the drain ACTs can trigger, one sweep in progress,
-the isolations that must finish, PREab and SRE, and the testbench prints it
+programmed timings and the PHY's read latency, which the controller does not
+know and the bound takes as a property of the PHY. The reference model
+derives the bound from the write queue depth, the RMW reads, the
+turnarounds, the refreshes that fall due, the neighbor refreshes that the
+drain ACTs can trigger, every sweep that is running or pending when the drain
+starts (the drain finishes them, and the worst case is 32 per rank), the
+isolations that must finish (the running one, the four queued and one for
+each RMW read of the write queue), PREab and SRE, and the testbench prints it
 with its terms beside the measured time.
 
 Power-down
@@ -1052,7 +1086,8 @@ The following rules complete the table:
      - RW
      - 0
      - [0] ``ENABLE``, [1] ``START_MODE`` (0 initialize, 1 resume, sampled when
-       ``ENABLE`` rises)
+       ``ENABLE`` rises), [7:4] ``AWAKE_RANKS`` (bit ``2s + r``: in the resume
+       mode this rank is not in self-refresh and gets no SRX)
    * - 0x00C
      - ``STATUS``
      - RO

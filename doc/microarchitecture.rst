@@ -235,9 +235,11 @@ Requesters of the command slots
 -------------------------------
 
 Besides the two queues, four requesters reach the DRAM through ``qz_sched``.
-Each presents a registered request, holds it until its take, and derives it
-from the bank table, so a request that the bank state no longer allows is
-simply not taken. The scheduler checks every request against the exact
+Each presents a registered request and forms it again every cycle from the
+bank table until its take, so a PRE whose bank a higher requester has closed
+is dropped and a column request whose bank is no longer open on its row turns
+back into an ACT request. A neighbor row counts as refreshed once its ACT
+has issued. The scheduler checks every request against the exact
 eligibility of its cycle and, for a column request, also checks that the
 bank is open on the request's row.
 
@@ -323,6 +325,12 @@ engine has a command to issue it drives ``rec_hold`` for the line's bank.
 read it to choose between poison and waiting. In drain mode the engine goes
 on until its FIFO is empty. A reset clears the FIFO and the step.
 
+The engine keeps the last 16 hard single-bit faults (``hard_bit_t``) in
+flops and gives them to the PHY interface, which compares the address, beat
+and syndrome of a corrected line with them and sets ``known_bit`` in
+``dec_line``. A queue releases such a line as it releases an erasure
+correction.
+
 The failing-bit map of the pattern test is 640 bits. The classify step
 counts the devices with any failing bit and compares the failing bits of the
 one device with the corrected bit of ``READ``. The compare is registered
@@ -395,6 +403,8 @@ bits, so a word is 272 bits. The pipeline of one ACT is:
 An ACT every two cycles per rank keeps the read of one ACT out of the write
 cycle of the previous one. Two ACTs to one counter two cycles apart see each
 other because the write of ``t + 2`` precedes the read of ``t + 3``. The
+free places of the trigger queue are counted less the ACTs between ``t`` and
+``t + 4``, whose verdicts are still pending. The
 ACT-block bit of a bank is set from the ACT until its verdict at ``t + 4``,
 and from a trigger until its neighbor refresh ends. After reset the tables
 are cleared by writing the 2,048 words, and ``o_ready`` holds the scheduler
