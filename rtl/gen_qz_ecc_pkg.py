@@ -21,6 +21,7 @@ NUM_DEVICES = BEAT_BITS // DEVICE_BITS
 DATA_DEVICES = DATA_BITS // DEVICE_BITS
 BEATS_PER_LINE = 16
 POISON_MULTIPLIER = 0x9E3779B9
+ISOLATION_PATTERN = 0x03 << 32
 SEARCH_SEED = 0x51DC
 ROW_WEIGHT_LIMIT = 12
 
@@ -216,6 +217,13 @@ def render(tables):
         "[BEATS_PER_LINE-1:0][BEAT_CHECK_BITS-1:0]",
         [hex_literal(CHECK_BITS, encode(columns, word)) for word in tables["poison_words"]],
     )
+    out += [
+        "",
+        "  // Beat of the first isolation pattern; the second is its complement.",
+        "  // Both have a nonzero even-weight syndrome, so a line left holding",
+        "  // either one reads as uncorrectable.",
+        f"  localparam logic [BEAT_BITS-1:0] ECC_ISO_PATTERN = {hex_literal(BEAT_BITS, ISOLATION_PATTERN)};",
+    ]
     out += ["", "  /* verilator lint_on UNUSEDPARAM */", "", "endpackage", ""]
     return "\n".join(out)
 

@@ -113,6 +113,11 @@ package qz_ecc_pkg;
     8'hee  // 0
   };
 
+  // Beat of the first isolation pattern; the second is its complement.
+  // Both have a nonzero even-weight syndrome, so a line left holding
+  // either one reads as uncorrectable.
+  localparam logic [BEAT_BITS-1:0] ECC_ISO_PATTERN = 40'h0300000000;
+
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage

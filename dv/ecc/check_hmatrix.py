@@ -90,6 +90,10 @@ def main():
         inverses = parse_array(text, "ECC_DEV_INV")
         poison_words = parse_array(text, "ECC_POISON_WORDS")
         poison_checks = parse_array(text, "ECC_POISON_CHECKS")
+        pattern_match = re.search(r"ECC_ISO_PATTERN = \d+'h([0-9a-fA-F]+);", text)
+        if not pattern_match:
+            raise ValueError("ECC_ISO_PATTERN not found")
+        iso_pattern = int(pattern_match.group(1), 16)
     except ValueError as error:
         checks.check("package parses", False, str(error))
         print(f"{checks.passed} passed, {checks.failed} failed")
@@ -187,6 +191,12 @@ def main():
     checks.check("poison data words", poison_words == expected_words)
     beats = GF2(np.array([bits(w | (c << DATA_BITS), BEAT_BITS) for w, c in zip(poison_words, poison_checks)], dtype=int))
     checks.check("poison beats are codewords", not np.any(beats @ h.T))
+
+    # Isolation patterns read as uncorrectable, never as data
+    for name, beat in (("pattern", iso_pattern), ("pattern complement", iso_pattern ^ ((1 << BEAT_BITS) - 1))):
+        syndrome = h @ GF2(np.array(bits(beat, BEAT_BITS), dtype=int))
+        weight = int(np.count_nonzero(syndrome.view(np.ndarray)))
+        checks.check(f"isolation {name} has a nonzero even-weight syndrome", weight > 0 and weight % 2 == 0, f"weight {weight}")
 
     print(f"{checks.passed} passed, {checks.failed} failed")
     return 0 if checks.failed == 0 else 1
