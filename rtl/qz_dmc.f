@@ -4,6 +4,7 @@ rtl/qz_sync.sv
 rtl/qz_ram_1r1w.sv
 rtl/qz_ram_sp.sv
 rtl/qz_regs_log.sv
+rtl/qz_regs_count.sv
 rtl/qz_regs.sv
 rtl/qz_addr_map.sv
 rtl/qz_fe_fifo.sv
@@ -11,9 +12,9 @@ rtl/qz_axi_wr.sv
 rtl/qz_rob.sv
 rtl/qz_axi_rd.sv
 rtl/qz_fe.sv
-rtl/qz_wq_age_matrix.sv
-rtl/qz_wq_bank_hits.sv
-rtl/qz_wq_row_hit.sv
+rtl/qz_age_matrix.sv
+rtl/qz_bank_hits.sv
+rtl/qz_row_hit.sv
 rtl/qz_wq_merge.sv
 rtl/qz_wq.sv
 rtl/qz_rq.sv
@@ -24,5 +25,7 @@ rtl/qz_sched.sv
 rtl/qz_ecc_enc.sv
 rtl/qz_ecc_dec.sv
 rtl/qz_phy_if.sv
+rtl/qz_log_merge.sv
 rtl/qz_subch.sv
+rtl/qz_adr.sv
 rtl/qz_dmc.sv

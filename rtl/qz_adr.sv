@@ -1,0 +1,127 @@
+// ADR drain control
+
+module qz_adr #(
+    parameter int NUM_SUBCH = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Request and controller state
+    input  logic i_adr_req,
+    input  logic i_enable,
+    input  logic i_running,
+    input  logic i_phy_init_done,
+    output logic o_enable,
+    output logic o_stop_accept,
+
+    // Drain of each subchannel
+    input  logic                 i_fe_wr_idle,
+    input  logic [NUM_SUBCH-1:0] i_wq_empty,
+    input  logic [NUM_SUBCH-1:0] i_phy_wr_idle,
+    input  logic [NUM_SUBCH-1:0] i_rec_idle,
+    input  logic [NUM_SUBCH-1:0] i_rh_idle,
+    input  logic [NUM_SUBCH-1:0] i_sr_done,
+    output logic                 o_drain,
+    output logic [NUM_SUBCH-1:0] o_drain_idle,
+
+    output logic o_adr_active,
+    output logic o_adr_done
+);
+
+  logic adr_r;
+  logic adr_start;
+  logic started_r;
+  logic unstarted_r;
+  logic unstarted_nxt;
+  logic drain_r;
+  logic done_r;
+  logic done_nxt;
+
+  // Remember a start since reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+    end else if (i_running) begin
+      started_r <= 1'b1;
+    end
+  end
+
+  // Choose the kind of ADR when the request rises and keep it to the end
+  assign adr_start = i_adr_req && !adr_r;
+
+  always_comb begin
+    if (adr_start) begin
+      unstarted_nxt = !started_r || !i_phy_init_done;
+    end else begin
+      unstarted_nxt = unstarted_r && i_adr_req;
+    end
+  end
+
+  // Report done two cycles after an ADR that has nothing to drain, else once
+  // every rank sits in self-refresh
+  always_comb begin
+    if (!i_adr_req) begin
+      done_nxt = 1'b0;
+    end else if (unstarted_r) begin
+      done_nxt = adr_r;
+    end else begin
+      done_nxt = drain_r && (&i_sr_done);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      adr_r       <= 1'b0;
+      unstarted_r <= 1'b0;
+      drain_r     <= 1'b0;
+      done_r      <= 1'b0;
+    end else begin
+      adr_r       <= i_adr_req;
+      unstarted_r <= unstarted_nxt;
+      drain_r     <= i_adr_req && !unstarted_nxt;
+      done_r      <= done_nxt;
+    end
+  end
+
+  // Hold an enable written during an ADR before start-up until the request falls
+  assign o_enable = i_enable && !unstarted_nxt;
+  assign o_stop_accept = i_adr_req;
+  assign o_drain = drain_r;
+  assign o_adr_active = i_adr_req;
+  assign o_adr_done = done_r;
+
+  // Drain-idle of each subchannel
+  assign o_drain_idle = {NUM_SUBCH{i_fe_wr_idle}} & i_wq_empty & i_phy_wr_idle & i_rec_idle & i_rh_idle;
+
+`ifndef SYNTHESIS
+  a_done_in_adr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adr_done |-> $past(i_adr_req))
+  else $error("ADR done without a request");
+
+  a_done_falls :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_adr_req |=> !o_adr_done)
+  else $error("ADR done still high after the request fell");
+
+  a_no_drain_before_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unstarted_r |-> !drain_r)
+  else $error("drain driven in an ADR before start-up");
+
+  a_unstarted_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    adr_start && unstarted_nxt ##1 i_adr_req |=> o_adr_done)
+  else $error("ADR before start-up not done two cycles after the request");
+
+  a_no_enable_while_unstarted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unstarted_nxt |-> !o_enable)
+  else $error("enable passed during an ADR before start-up");
+
+  a_started_done_needs_sr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adr_done && !$past(
+      unstarted_r
+  ) |-> $past(
+      &i_sr_done
+  ))
+  else $error("ADR done before every rank is in self-refresh");
+`endif
+
+endmodule
