@@ -117,27 +117,42 @@ module qz_dmc
   logic [NUM_SUBCH-1:0] ret_valid;
   rd_ret_t [NUM_SUBCH-1:0] ret;
 
+  // Power-down, scrub and row-hammer settings
+  logic [PD_IDLE_W-1:0] pd_idle;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval;
+  rh_cfg_t rh_cfg;
+
   // Subchannel status
   logic [NUM_SUBCH-1:0] subch_running;
   logic [NUM_SUBCH-1:0] subch_idle;
-  logic [NUM_SUBCH-1:0] log_valid;
-  log_rec_t [NUM_SUBCH-1:0] log_rec;
+  logic [NUM_SUBCH-1:0] subch_isolating;
+  logic [NUM_SUBCH-1:0] subch_rh_sweep;
+  power_state_t [NUM_SUBCH-1:0] power_state;
+  mark_set_t [NUM_SUBCH-1:0] mark_set;
+  subch_events_t [NUM_SUBCH-1:0] events;
+  logic [NUM_SUBCH-1:0][1:0] subch_log_valid;
+  log_rec_t [NUM_SUBCH-1:0][1:0] subch_log_rec;
+  logic [NUM_SUBCH-1:0][1:0] log_merge_lost;
+  logic [2*NUM_SUBCH-1:0] log_valid;
+  log_rec_t [2*NUM_SUBCH-1:0] log_rec;
 
+  // ADR drain
   logic adr_req;
+  logic adr_stop_accept;
+  logic adr_drain;
+  logic subch_enable;
+  logic [NUM_SUBCH-1:0] drain_idle;
+  logic [NUM_SUBCH-1:0] sr_done;
+  logic [NUM_SUBCH-1:0] wq_empty;
+  logic [NUM_SUBCH-1:0] phy_wr_idle;
+  logic [NUM_SUBCH-1:0] rec_idle;
+  logic [NUM_SUBCH-1:0] rh_idle;
+
   logic fe_accept;
   logic fe_wr_idle;
   logic fe_rd_idle;
   logic persist_line;
   logic [NUM_SUBCH-1:0] persist_lines;
-
-  // Settings of the power-down, scrub and row-hammer units, which are not built
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [15:0] pd_idle;
-  logic [31:0] scrub_interval;
-  logic [15:0] rh_threshold;
-  logic [31:0] rh_window;
-  logic [15:0][32:0] rh_remap;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Synchronize the ADR request
   qz_sync #(
@@ -175,12 +190,16 @@ module qz_dmc
       .o_dev_mark      (dev_mark),
       .o_pd_idle       (pd_idle),
       .o_scrub_interval(scrub_interval),
-      .o_rh_threshold  (rh_threshold),
-      .o_rh_window     (rh_window),
-      .o_rh_remap      (rh_remap),
+      .o_rh_cfg        (rh_cfg),
       .i_status        (status),
+      .i_isolating     (|subch_isolating),
+      .i_rh_sweep      (|subch_rh_sweep),
+      .i_power_state   (power_state),
+      .i_mark_set      (mark_set),
+      .i_events        (events),
       .i_log_valid     (log_valid),
       .i_log_rec       (log_rec),
+      .i_log_merge_lost(log_merge_lost),
       .i_persist_line  (persist_lines),
       .i_adr_done      (o_adr_done),
       .o_irq           (o_irq)
@@ -192,16 +211,46 @@ module qz_dmc
     persist_lines[0] = persist_line;
   end
 
-  // Accept host requests only while every subchannel runs and no ADR is pending
-  assign fe_accept = enable && (&subch_running) && !adr_req;
+  // Lay out the records in subchannel order, the PHY interface's first
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      log_valid[2*s]   = subch_log_valid[s][0];
+      log_valid[2*s+1] = subch_log_valid[s][1];
+      log_rec[2*s]     = subch_log_rec[s][0];
+      log_rec[2*s+1]   = subch_log_rec[s][1];
+    end
+  end
 
-  // ADR drain is not built, so done never rises
-  assign o_adr_done = 1'b0;
+  // ADR drain
+  qz_adr #(
+      .NUM_SUBCH(NUM_SUBCH)
+  ) u_adr (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_adr_req      (adr_req),
+      .i_enable       (enable),
+      .i_running      (&subch_running),
+      .i_phy_init_done(i_phy_init_done),
+      .o_enable       (subch_enable),
+      .o_stop_accept  (adr_stop_accept),
+      .i_fe_wr_idle   (fe_wr_idle),
+      .i_wq_empty     (wq_empty),
+      .i_phy_wr_idle  (phy_wr_idle),
+      .i_rec_idle     (rec_idle),
+      .i_rh_idle      (rh_idle),
+      .i_sr_done      (sr_done),
+      .o_drain        (adr_drain),
+      .o_drain_idle   (drain_idle),
+      .o_adr_active   (status.adr_active),
+      .o_adr_done     (o_adr_done)
+  );
+
+  // Accept host requests only while every subchannel runs and no ADR is pending
+  assign fe_accept = enable && (&subch_running) && !adr_stop_accept;
 
   assign status.running = &subch_running;
   assign status.init_done = i_phy_init_done;
   assign status.idle = fe_wr_idle && fe_rd_idle && (&subch_idle);
-  assign status.adr_active = adr_req;
   assign status.adr_done = o_adr_done;
 
   // AXI front end
@@ -276,14 +325,31 @@ module qz_dmc
         .i_rst_n           (i_rst_n),
         .i_timing          (timing),
         .i_sched_cfg       (sched_cfg),
-        .i_enable          (enable),
+        .i_enable          (subch_enable),
         .i_start_mode      (start_mode),
         .i_phy_init_done   (i_phy_init_done),
         .i_dev_mark        (dev_mark[subch]),
+        .i_rh_cfg          (rh_cfg),
+        .i_pd_idle         (pd_idle),
+        .i_scrub_interval  (scrub_interval),
+        .i_capacity_mib    (map_cfg.capacity_mib),
+        .i_drain           (adr_drain),
+        .i_drain_idle      (drain_idle[subch]),
+        .o_sr_done         (sr_done[subch]),
+        .o_wq_empty        (wq_empty[subch]),
+        .o_phy_wr_idle     (phy_wr_idle[subch]),
+        .o_rec_idle        (rec_idle[subch]),
+        .o_rh_idle         (rh_idle[subch]),
         .o_running         (subch_running[subch]),
         .o_idle            (subch_idle[subch]),
-        .o_log_valid       (log_valid[subch]),
-        .o_log_rec         (log_rec[subch]),
+        .o_isolating       (subch_isolating[subch]),
+        .o_rh_sweep        (subch_rh_sweep[subch]),
+        .o_power_state     (power_state[subch]),
+        .o_mark_set        (mark_set[subch]),
+        .o_events          (events[subch]),
+        .o_log_valid       (subch_log_valid[subch]),
+        .o_log_rec         (subch_log_rec[subch]),
+        .o_log_lost        (log_merge_lost[subch]),
         .i_wr_valid        (wr_valid[subch]),
         .o_wr_ready        (wr_ready[subch]),
         .i_wr_line         (wr_line[subch]),
@@ -319,6 +385,12 @@ module qz_dmc
       !fe_accept
   ) |-> !o_axi_awready && !o_axi_arready)
   else $error("AW or AR ready while the controller does not accept requests");
+
+  // No AW or AR is taken in ADR
+  a_no_accept_in_adr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    adr_req |-> !(i_axi_awvalid && o_axi_awready) && !(i_axi_arvalid && o_axi_arready))
+  else $error("AW or AR accepted during ADR");
 
   // Idle status only with every subchannel idle
   a_idle_subch :

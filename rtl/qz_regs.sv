@@ -3,44 +3,48 @@
 module qz_regs
   import qz_pkg::*;
 #(
-    parameter  int NUM_SUBCH        = 2,
-    parameter  int NUM_RANKS        = 2,
-    parameter  int AXI_DATA_W       = 512,
-    parameter  int AXI_ID_W         = 6,
-    localparam int RH_REMAP_ENTRIES = 16,
-    localparam int RH_REMAP_W       = 1 + 2 * ROW_W
+    parameter int NUM_SUBCH = 2,
+    parameter int NUM_RANKS = 2,
+    parameter int AXI_DATA_W = 512,
+    parameter int AXI_ID_W = 6,
+    localparam int LOG_INPUTS = 2 * NUM_SUBCH,
+    localparam int LOG_MERGE_LOST_W = 2
 ) (
-    input  logic                                               i_clk,
-    input  logic                                               i_rst_n,
+    input  logic                                                       i_clk,
+    input  logic                                                       i_rst_n,
     // APB
-    input  logic                                               i_apb_psel,
-    input  logic                                               i_apb_penable,
-    input  logic                                               i_apb_pwrite,
-    input  logic        [      APB_ADDR_W-1:0]                 i_apb_paddr,
-    input  logic        [      APB_DATA_W-1:0]                 i_apb_pwdata,
-    output logic                                               o_apb_pready,
-    output logic        [      APB_DATA_W-1:0]                 o_apb_prdata,
-    output logic                                               o_apb_pslverr,
+    input  logic                                                       i_apb_psel,
+    input  logic                                                       i_apb_penable,
+    input  logic                                                       i_apb_pwrite,
+    input  logic          [      APB_ADDR_W-1:0]                       i_apb_paddr,
+    input  logic          [      APB_DATA_W-1:0]                       i_apb_pwdata,
+    output logic                                                       o_apb_pready,
+    output logic          [      APB_DATA_W-1:0]                       o_apb_prdata,
+    output logic                                                       o_apb_pslverr,
     // Settings
-    output timing_t                                            o_timing,
-    output sched_cfg_t                                         o_sched_cfg,
-    output map_cfg_t                                           o_map_cfg,
-    output logic                                               o_enable,
-    output start_mode_e                                        o_start_mode,
-    output dev_mark_t   [       NUM_SUBCH-1:0][ NUM_RANKS-1:0] o_dev_mark,
-    output logic        [                15:0]                 o_pd_idle,
-    output logic        [                31:0]                 o_scrub_interval,
-    output logic        [                15:0]                 o_rh_threshold,
-    output logic        [                31:0]                 o_rh_window,
-    // Remap entry i is {valid, logical row, physical row}
-    output logic        [RH_REMAP_ENTRIES-1:0][RH_REMAP_W-1:0] o_rh_remap,
-    output logic                                               o_irq,
+    output timing_t                                                    o_timing,
+    output sched_cfg_t                                                 o_sched_cfg,
+    output map_cfg_t                                                   o_map_cfg,
+    output logic                                                       o_enable,
+    output start_mode_e                                                o_start_mode,
+    output dev_mark_t     [       NUM_SUBCH-1:0][       NUM_RANKS-1:0] o_dev_mark,
+    output logic          [       PD_IDLE_W-1:0]                       o_pd_idle,
+    output logic          [SCRUB_INTERVAL_W-1:0]                       o_scrub_interval,
+    output rh_cfg_t                                                    o_rh_cfg,
+    output logic                                                       o_irq,
     // Status and events
-    input  status_t                                            i_status,
-    input  logic        [       NUM_SUBCH-1:0]                 i_log_valid,
-    input  log_rec_t    [       NUM_SUBCH-1:0]                 i_log_rec,
-    input  logic        [       NUM_SUBCH-1:0]                 i_persist_line,
-    input  logic                                               i_adr_done
+    input  status_t                                                    i_status,
+    input  logic                                                       i_isolating,
+    input  logic                                                       i_rh_sweep,
+    input  power_state_t  [       NUM_SUBCH-1:0]                       i_power_state,
+    input  mark_set_t     [       NUM_SUBCH-1:0]                       i_mark_set,
+    input  subch_events_t [       NUM_SUBCH-1:0]                       i_events,
+    // Two records per subchannel, the PHY interface's first
+    input  logic          [      LOG_INPUTS-1:0]                       i_log_valid,
+    input  log_rec_t      [      LOG_INPUTS-1:0]                       i_log_rec,
+    input  logic          [       NUM_SUBCH-1:0][LOG_MERGE_LOST_W-1:0] i_log_merge_lost,
+    input  logic          [       NUM_SUBCH-1:0]                       i_persist_line,
+    input  logic                                                       i_adr_done
 );
 
   // Register offsets
@@ -62,6 +66,7 @@ module qz_regs
   localparam logic [APB_ADDR_W-1:0] REG_PERSIST_COUNT = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] REG_T_FIRST = 12'h040;
   localparam logic [APB_ADDR_W-1:0] REG_T_REFI = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] REG_T_PD = 12'h0A4;
   localparam logic [APB_ADDR_W-1:0] REG_DEV_MARK = 12'h0C0;
   localparam logic [APB_ADDR_W-1:0] REG_INT_STATUS = 12'h0C4;
   localparam logic [APB_ADDR_W-1:0] REG_INT_ENABLE = 12'h0C8;
@@ -72,12 +77,20 @@ module qz_regs
   localparam logic [APB_ADDR_W-1:0] REG_CE_COUNT = 12'h0E0;
   localparam logic [APB_ADDR_W-1:0] REG_UE_COUNT = 12'h0F0;
   localparam logic [APB_ADDR_W-1:0] REG_RH_REMAP = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_ISO_COUNT = 12'h180;
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_COUNT = 12'h188;
+  localparam logic [APB_ADDR_W-1:0] REG_RH_MITIG_COUNT = 12'h190;
+  localparam logic [APB_ADDR_W-1:0] REG_RH_SWEEP_COUNT = 12'h198;
 
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h515A_0001;
   localparam int MAX_MARKS = MAX_SUBCH * MAX_RANKS;
   localparam int MARK_BYTE_W = 8;
+  localparam int STATUS_ISOLATING = 5;
+  localparam int STATUS_RH_SWEEP = 6;
   localparam int STATUS_DEGRADED_LSB = 8;
-  localparam int INT_W = 5;
+  localparam int STATUS_POWER_DOWN_LSB = 12;
+  localparam int STATUS_SELF_REFRESH_LSB = 16;
+  localparam int INT_W = 7;
   localparam int NUM_T8 = 24;
   localparam int T_INDEX_W = 5;
 
@@ -87,6 +100,8 @@ module qz_regs
   localparam int INT_DEGRADED = 2;
   localparam int INT_LOG_OVERFLOW = 3;
   localparam int INT_ADR_DONE = 4;
+  localparam int INT_ISOLATION = 5;
+  localparam int INT_RH_SWEEP = 6;
 
   // Index of each 8-bit timing register, in address order
   localparam int T_RCD = 0;
@@ -142,6 +157,7 @@ module qz_regs
       8'd5
   };
   localparam logic [REFI_W-1:0] T_REFI_RESET = 16'd1248;
+  localparam logic [TIMING_W-1:0] T_PD_RESET = 8'd3;
 
   // Other reset values
   localparam logic [CAPACITY_UNIT_W-1:0] CAPACITY_MAX = CAPACITY_UNIT_W'(NUM_SUBCH * NUM_RANKS * 8192);
@@ -151,8 +167,8 @@ module qz_regs
   localparam logic [QUEUE_CNT_W-1:0] WM_LOW_RESET = 7'd16;
   localparam logic [CAP_W-1:0] STARVE_CAP_RESET = 16'd256;
   localparam logic [CAP_W-1:0] WRITE_AGE_CAP_RESET = 16'd1024;
-  localparam logic [15:0] RH_THRESHOLD_RESET = 16'd4096;
-  localparam logic [31:0] RH_WINDOW_RESET = 32'h009C_4000;
+  localparam logic [RH_THRESHOLD_W-1:0] RH_THRESHOLD_RESET = 16'd4096;
+  localparam logic [RH_WINDOW_W-1:0] RH_WINDOW_RESET = 32'h009C_4000;
 
   localparam logic [APB_DATA_W-1:0] BUILD_VALUE = {
     8'd0, 8'(AXI_ID_W), 8'(AXI_DATA_W / 8), 4'(NUM_RANKS), 4'(NUM_SUBCH)
@@ -178,13 +194,14 @@ module qz_regs
   logic        [     QUEUE_CNT_W-1:0]                      wm_low_r;
   logic        [           CAP_W-1:0]                      starve_cap_r;
   logic        [           CAP_W-1:0]                      write_age_cap_r;
-  logic        [                15:0]                      pd_idle_r;
-  logic        [                31:0]                      scrub_interval_r;
-  logic        [                15:0]                      rh_threshold_r;
-  logic        [                31:0]                      rh_window_r;
+  logic        [       PD_IDLE_W-1:0]                      pd_idle_r;
+  logic        [SCRUB_INTERVAL_W-1:0]                      scrub_interval_r;
+  logic        [  RH_THRESHOLD_W-1:0]                      rh_threshold_r;
+  logic        [     RH_WINDOW_W-1:0]                      rh_window_r;
   logic        [                31:0]                      persist_count_r;
   logic        [        TIMING_W-1:0]                      t_r               [NUM_T8];
   logic        [          REFI_W-1:0]                      t_refi_r;
+  logic        [        TIMING_W-1:0]                      t_pd_r;
   dev_mark_t   [       MAX_MARKS-1:0]                      mark_r;
   dev_mark_t   [       MAX_MARKS-1:0]                      mark_nxt;
   logic        [           INT_W-1:0]                      int_status_r;
@@ -209,6 +226,8 @@ module qz_regs
   logic        [       MAX_MARKS-1:0][         31:0]       ce_count_flat;
   logic        [       MAX_MARKS-1:0][         31:0]       ue_count_flat;
   logic        [       MAX_MARKS-1:0]                      degraded;
+  logic        [       MAX_MARKS-1:0]                      power_down;
+  logic        [       MAX_MARKS-1:0]                      self_refresh;
   logic                                                    mark_rise;
 
   // Error log
@@ -222,6 +241,14 @@ module qz_regs
   logic                                                    ce_event;
   logic                                                    ue_event;
   logic                                                    overflow_event;
+  logic                                                    isolation_event;
+  logic                                                    sweep_event;
+
+  // Event counters
+  logic        [       MAX_SUBCH-1:0][         31:0]       iso_count;
+  logic        [       MAX_SUBCH-1:0][         31:0]       scrub_count;
+  logic        [       MAX_SUBCH-1:0][         31:0]       rh_mitig_count;
+  logic        [                31:0]                      rh_sweep_count;
 
   assign addr = {i_apb_paddr[APB_ADDR_W-1:2], 2'b00};
   assign wdata = i_apb_pwdata;
@@ -236,11 +263,15 @@ module qz_regs
     ce_count_flat = '0;
     ue_count_flat = '0;
     mark_built    = '0;
+    power_down    = '0;
+    self_refresh  = '0;
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         mark_built[2*s+r]    = 1'b1;
         ce_count_flat[2*s+r] = ce_count[s][r];
         ue_count_flat[2*s+r] = ue_count[s][r];
+        power_down[2*s+r]    = i_power_state[s].power_down[r];
+        self_refresh[2*s+r]  = i_power_state[s].self_refresh[r];
       end
     end
     for (int m = 0; m < MAX_MARKS; m++) begin
@@ -265,6 +296,12 @@ module qz_regs
       rd_value = ce_count_flat[addr[3:2]];
     end else if (addr >= REG_UE_COUNT && addr < REG_RH_REMAP) begin
       rd_value = ue_count_flat[addr[3:2]];
+    end else if (addr >= REG_ISO_COUNT && addr < REG_SCRUB_COUNT) begin
+      rd_value = iso_count[addr[2]];
+    end else if (addr >= REG_SCRUB_COUNT && addr < REG_RH_MITIG_COUNT) begin
+      rd_value = scrub_count[addr[2]];
+    end else if (addr >= REG_RH_MITIG_COUNT && addr < REG_RH_SWEEP_COUNT) begin
+      rd_value = rh_mitig_count[addr[2]];
     end else if (addr >= REG_RH_REMAP && addr < REG_RH_REMAP + 12'h080) begin
       addr_locked = 1'b1;
       if (addr[2]) begin
@@ -284,7 +321,11 @@ module qz_regs
           rd_value[2] = i_status.idle;
           rd_value[3] = i_status.adr_active;
           rd_value[4] = i_status.adr_done;
+          rd_value[STATUS_ISOLATING] = i_isolating;
+          rd_value[STATUS_RH_SWEEP] = i_rh_sweep;
           rd_value[STATUS_DEGRADED_LSB+:MAX_MARKS] = degraded;
+          rd_value[STATUS_POWER_DOWN_LSB+:MAX_MARKS] = power_down;
+          rd_value[STATUS_SELF_REFRESH_LSB+:MAX_MARKS] = self_refresh;
         end
         REG_MAP: begin
           addr_locked = 1'b1;
@@ -319,7 +360,7 @@ module qz_regs
         end
         REG_PD_IDLE: begin
           addr_locked = 1'b1;
-          rd_value[15:0] = pd_idle_r;
+          rd_value[PD_IDLE_W-1:0] = pd_idle_r;
         end
         REG_SCRUB_INTERVAL: begin
           addr_locked = 1'b1;
@@ -327,7 +368,7 @@ module qz_regs
         end
         REG_RH_THRESHOLD: begin
           addr_locked = 1'b1;
-          rd_value[15:0] = rh_threshold_r;
+          rd_value[RH_THRESHOLD_W-1:0] = rh_threshold_r;
         end
         REG_RH_WINDOW: begin
           addr_locked = 1'b1;
@@ -337,6 +378,10 @@ module qz_regs
         REG_T_REFI: begin
           addr_locked = 1'b1;
           rd_value[REFI_W-1:0] = t_refi_r;
+        end
+        REG_T_PD: begin
+          addr_locked = 1'b1;
+          rd_value[TIMING_W-1:0] = t_pd_r;
         end
         REG_DEV_MARK: begin
           for (int m = 0; m < MAX_MARKS; m++) begin
@@ -352,6 +397,7 @@ module qz_regs
         REG_LOG_POP: rd_value = '0;
         REG_LOG_DATA0: rd_value = log_head_data0;
         REG_LOG_DATA1: rd_value = log_head_data1;
+        REG_RH_SWEEP_COUNT: rd_value = rh_sweep_count;
         default: addr_hit = 1'b0;
       endcase
     end
@@ -444,9 +490,9 @@ module qz_regs
           starve_cap_r    <= wdata[15:0];
           write_age_cap_r <= wdata[31:16];
         end
-        REG_PD_IDLE: pd_idle_r <= wdata[15:0];
+        REG_PD_IDLE: pd_idle_r <= wdata[PD_IDLE_W-1:0];
         REG_SCRUB_INTERVAL: scrub_interval_r <= wdata;
-        REG_RH_THRESHOLD: rh_threshold_r <= wdata[15:0];
+        REG_RH_THRESHOLD: rh_threshold_r <= wdata[RH_THRESHOLD_W-1:0];
         REG_RH_WINDOW: rh_window_r <= wdata;
         REG_INT_ENABLE: int_enable_r <= wdata[INT_W-1:0];
         default: ;
@@ -461,6 +507,7 @@ module qz_regs
         t_r[t] <= T_RESET[t];
       end
       t_refi_r <= T_REFI_RESET;
+      t_pd_r   <= T_PD_RESET;
     end else if (wr_commit) begin
       for (int t = 0; t < NUM_T8; t++) begin
         if (addr == REG_T_FIRST + APB_ADDR_W'(4 * t)) begin
@@ -469,6 +516,9 @@ module qz_regs
       end
       if (addr == REG_T_REFI) begin
         t_refi_r <= wdata[REFI_W-1:0];
+      end
+      if (addr == REG_T_PD) begin
+        t_pd_r <= wdata[TIMING_W-1:0];
       end
     end
   end
@@ -501,6 +551,16 @@ module qz_regs
         mark_nxt[m] = mark_built[m] ? dev_mark_t'(wdata[m*MARK_BYTE_W+:4]) : '0;
       end
     end
+
+    // Let a mark of the recovery engine win over a write to its byte
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (i_mark_set[s].valid && 32'(i_mark_set[s].rank) == r) begin
+          mark_nxt[2*s+r] = '{valid: 1'b1, device: i_mark_set[s].device};
+        end
+      end
+    end
+
     for (int m = 0; m < MAX_MARKS; m++) begin
       if (mark_nxt[m].valid && !mark_r[m].valid) begin
         mark_rise = 1'b1;
@@ -519,6 +579,8 @@ module qz_regs
     int_status_nxt[INT_DEGRADED]     = int_status_nxt[INT_DEGRADED] | mark_rise;
     int_status_nxt[INT_LOG_OVERFLOW] = int_status_nxt[INT_LOG_OVERFLOW] | overflow_event;
     int_status_nxt[INT_ADR_DONE]     = int_status_nxt[INT_ADR_DONE] | (i_adr_done && !adr_done_r);
+    int_status_nxt[INT_ISOLATION]    = int_status_nxt[INT_ISOLATION] | isolation_event;
+    int_status_nxt[INT_RH_SWEEP]     = int_status_nxt[INT_RH_SWEEP] | sweep_event;
   end
 
   always_ff @(posedge i_clk) begin
@@ -540,22 +602,39 @@ module qz_regs
 
   qz_regs_log #(
       .NUM_SUBCH(NUM_SUBCH),
-      .NUM_RANKS(NUM_RANKS)
+      .NUM_RANKS(NUM_RANKS),
+      .LOST_IN_W(LOG_MERGE_LOST_W)
   ) u_log (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_log_valid      (i_log_valid),
+      .i_log_rec        (i_log_rec),
+      .i_merge_lost     (i_log_merge_lost),
+      .i_pop            (log_pop),
+      .o_count          (log_count),
+      .o_lost           (log_lost),
+      .o_head_data0     (log_head_data0),
+      .o_head_data1     (log_head_data1),
+      .o_ce_count       (ce_count),
+      .o_ue_count       (ue_count),
+      .o_ce_event       (ce_event),
+      .o_ue_event       (ue_event),
+      .o_overflow_event (overflow_event),
+      .o_isolation_event(isolation_event),
+      .o_sweep_event    (sweep_event)
+  );
+
+  // Event counters
+  qz_regs_count #(
+      .NUM_SUBCH(NUM_SUBCH)
+  ) u_count (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_log_valid     (i_log_valid),
-      .i_log_rec       (i_log_rec),
-      .i_pop           (log_pop),
-      .o_count         (log_count),
-      .o_lost          (log_lost),
-      .o_head_data0    (log_head_data0),
-      .o_head_data1    (log_head_data1),
-      .o_ce_count      (ce_count),
-      .o_ue_count      (ue_count),
-      .o_ce_event      (ce_event),
-      .o_ue_event      (ue_event),
-      .o_overflow_event(overflow_event)
+      .i_events        (i_events),
+      .o_iso_count     (iso_count),
+      .o_scrub_count   (scrub_count),
+      .o_rh_mitig_count(rh_mitig_count),
+      .o_rh_sweep_count(rh_sweep_count)
   );
 
   // Drive the settings
@@ -585,6 +664,7 @@ module qz_regs
     o_timing.cpded            = t_r[T_CPDED];
     o_timing.wl               = t_r[T_WL];
     o_timing.refi             = t_refi_r;
+    o_timing.pd               = t_pd_r;
 
     o_sched_cfg.wm_high       = wm_high_r;
     o_sched_cfg.wm_low        = wm_low_r;
@@ -605,8 +685,14 @@ module qz_regs
       end
     end
 
+    o_rh_cfg.threshold = rh_threshold_r;
+    o_rh_cfg.window    = rh_window_r;
     for (int e = 0; e < RH_REMAP_ENTRIES; e++) begin
-      o_rh_remap[e] = {remap_valid_r[e], remap_logical_r[e], remap_physical_r[e]};
+      o_rh_cfg.remap[e] = '{
+          valid: remap_valid_r[e],
+          logical: remap_logical_r[e],
+          physical: remap_physical_r[e]
+      };
     end
   end
 
@@ -614,8 +700,6 @@ module qz_regs
   assign o_start_mode     = start_mode_r;
   assign o_pd_idle        = pd_idle_r;
   assign o_scrub_interval = scrub_interval_r;
-  assign o_rh_threshold   = rh_threshold_r;
-  assign o_rh_window      = rh_window_r;
   assign o_irq            = |(int_status_r & int_enable_r);
 
 `ifndef SYNTHESIS
@@ -673,6 +757,27 @@ module qz_regs
       mark_r[m].valid |-> mark_built[m] && 32'(mark_r[m].device) < NUM_DEVICES)
     else $error("device mark out of range or on a rank that is not built");
   end
+
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_mark_set_check
+    for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank
+      a_mark_set_wins :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_mark_set[s].valid && 32'(i_mark_set[s].rank) == r |=>
+          mark_r[2*s+r].valid && mark_r[2*s+r].device == $past(
+          i_mark_set[s].device
+      ))
+      else $error("mark of the recovery engine not taken");
+    end
+  end
+
+  a_degraded_on_mark :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_rise |=> int_status_r[INT_DEGRADED])
+  else $error("new device mark without the degraded interrupt");
+
+  a_status_rank_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (power_down & ~mark_built) == '0 && (self_refresh & ~mark_built) == '0)
+  else $error("power state of a rank that is not built");
 `endif
 
 endmodule

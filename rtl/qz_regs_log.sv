@@ -3,23 +3,29 @@
 module qz_regs_log
   import qz_pkg::*;
 #(
-    parameter int NUM_SUBCH = 2,
-    parameter int NUM_RANKS = 2
+    parameter  int NUM_SUBCH  = 2,
+    parameter  int NUM_RANKS  = 2,
+    parameter  int LOST_IN_W  = 2,
+    localparam int LOG_INPUTS = 2 * NUM_SUBCH
 ) (
-    input  logic                                          i_clk,
-    input  logic                                          i_rst_n,
-    input  logic     [NUM_SUBCH-1:0]                      i_log_valid,
-    input  log_rec_t [NUM_SUBCH-1:0]                      i_log_rec,
-    input  logic                                          i_pop,
-    output logic     [          4:0]                      o_count,
-    output logic     [          7:0]                      o_lost,
-    output logic     [         31:0]                      o_head_data0,
-    output logic     [         31:0]                      o_head_data1,
-    output logic     [NUM_SUBCH-1:0][NUM_RANKS-1:0][31:0] o_ce_count,
-    output logic     [NUM_SUBCH-1:0][NUM_RANKS-1:0][31:0] o_ue_count,
-    output logic                                          o_ce_event,
-    output logic                                          o_ue_event,
-    output logic                                          o_overflow_event
+    input  logic                                           i_clk,
+    input  logic                                           i_rst_n,
+    // Record 2s + 1 of subchannel s follows record 2s
+    input  logic     [LOG_INPUTS-1:0]                      i_log_valid,
+    input  log_rec_t [LOG_INPUTS-1:0]                      i_log_rec,
+    input  logic     [ NUM_SUBCH-1:0][LOST_IN_W-1:0]       i_merge_lost,
+    input  logic                                           i_pop,
+    output logic     [           4:0]                      o_count,
+    output logic     [           7:0]                      o_lost,
+    output logic     [          31:0]                      o_head_data0,
+    output logic     [          31:0]                      o_head_data1,
+    output logic     [ NUM_SUBCH-1:0][NUM_RANKS-1:0][31:0] o_ce_count,
+    output logic     [ NUM_SUBCH-1:0][NUM_RANKS-1:0][31:0] o_ue_count,
+    output logic                                           o_ce_event,
+    output logic                                           o_ue_event,
+    output logic                                           o_overflow_event,
+    output logic                                           o_isolation_event,
+    output logic                                           o_sweep_event
 );
 
   localparam int LOG_DEPTH = 16;
@@ -27,6 +33,7 @@ module qz_regs_log
   localparam int CNT_W = PTR_W + 1;
   localparam int SUBCH_W = 1;
   localparam int LOST_W = 8;
+  localparam int LOST_SUM_W = LOST_IN_W + 2;
   localparam int ERR_COUNT_W = 32;
   localparam logic [CNT_W-1:0] DEPTH_CNT = CNT_W'(LOG_DEPTH);
   localparam logic [LOST_W-1:0] LOST_MAX = '1;
@@ -36,26 +43,29 @@ module qz_regs_log
     log_rec_t           rec;
   } log_entry_t;
 
-  log_entry_t                                                 mem_r      [LOG_DEPTH];
-  logic       [    PTR_W-1:0]                                 wr_ptr_r;
-  logic       [    PTR_W-1:0]                                 wr_ptr_nxt;
-  logic       [    PTR_W-1:0]                                 rd_ptr_r;
-  logic       [    PTR_W-1:0]                                 rd_ptr_nxt;
-  logic       [    CNT_W-1:0]                                 count_r;
-  logic       [    CNT_W-1:0]                                 count_nxt;
-  logic       [   LOST_W-1:0]                                 lost_r;
-  logic       [   LOST_W-1:0]                                 lost_nxt;
-  logic                                                       pop;
-  logic       [    CNT_W-1:0]                                 space;
-  logic       [    CNT_W-1:0]                                 accepted;
-  logic       [    CNT_W-1:0]                                 dropped;
-  logic       [NUM_SUBCH-1:0]                                 push;
-  logic       [NUM_SUBCH-1:0][    PTR_W-1:0]                  push_slot;
-  logic       [NUM_SUBCH-1:0][NUM_RANKS-1:0]                  ce_hit;
-  logic       [NUM_SUBCH-1:0][NUM_RANKS-1:0]                  ue_hit;
-  logic       [NUM_SUBCH-1:0][NUM_RANKS-1:0][ERR_COUNT_W-1:0] ce_count_r;
-  logic       [NUM_SUBCH-1:0][NUM_RANKS-1:0][ERR_COUNT_W-1:0] ue_count_r;
-  log_entry_t                                                 head;
+  log_entry_t                                                  mem_r      [LOG_DEPTH];
+  logic       [     PTR_W-1:0]                                 wr_ptr_r;
+  logic       [     PTR_W-1:0]                                 wr_ptr_nxt;
+  logic       [     PTR_W-1:0]                                 rd_ptr_r;
+  logic       [     PTR_W-1:0]                                 rd_ptr_nxt;
+  logic       [     CNT_W-1:0]                                 count_r;
+  logic       [     CNT_W-1:0]                                 count_nxt;
+  logic       [    LOST_W-1:0]                                 lost_r;
+  logic       [    LOST_W-1:0]                                 lost_nxt;
+  logic                                                        pop;
+  logic       [     CNT_W-1:0]                                 space;
+  logic       [     CNT_W-1:0]                                 accepted;
+  logic       [     CNT_W-1:0]                                 dropped;
+  logic       [LOST_SUM_W-1:0]                                 merge_lost;
+  logic       [LOG_INPUTS-1:0]                                 push;
+  logic       [LOG_INPUTS-1:0][    PTR_W-1:0]                  push_slot;
+  logic       [LOG_INPUTS-1:0][NUM_RANKS-1:0]                  ce_hit;
+  logic       [LOG_INPUTS-1:0][NUM_RANKS-1:0]                  ue_hit;
+  logic       [ NUM_SUBCH-1:0][NUM_RANKS-1:0][            1:0] ce_inc;
+  logic       [ NUM_SUBCH-1:0][NUM_RANKS-1:0][            1:0] ue_inc;
+  logic       [ NUM_SUBCH-1:0][NUM_RANKS-1:0][ERR_COUNT_W-1:0] ce_count_r;
+  logic       [ NUM_SUBCH-1:0][NUM_RANKS-1:0][ERR_COUNT_W-1:0] ue_count_r;
+  log_entry_t                                                  head;
 
   assign pop = i_pop && (count_r != '0);
 
@@ -64,7 +74,7 @@ module qz_regs_log
     space    = DEPTH_CNT - count_r + CNT_W'(pop);
     accepted = '0;
     dropped  = '0;
-    for (int s = 0; s < NUM_SUBCH; s++) begin
+    for (int s = 0; s < LOG_INPUTS; s++) begin
       push[s]      = 1'b0;
       push_slot[s] = wr_ptr_r + PTR_W'(accepted);
       if (i_log_valid[s]) begin
@@ -78,15 +88,23 @@ module qz_regs_log
     end
   end
 
+  // Add the records that the merge buffers lost
+  always_comb begin
+    merge_lost = '0;
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      merge_lost = merge_lost + LOST_SUM_W'(i_merge_lost[s]);
+    end
+  end
+
   // Advance pointers and count
   always_comb begin
     wr_ptr_nxt = wr_ptr_r + PTR_W'(accepted);
     rd_ptr_nxt = rd_ptr_r + PTR_W'(pop);
     count_nxt  = count_r + accepted - CNT_W'(pop);
-    if (32'(lost_r) + 32'(dropped) > 32'(LOST_MAX)) begin
+    if (32'(lost_r) + 32'(dropped) + 32'(merge_lost) > 32'(LOST_MAX)) begin
       lost_nxt = LOST_MAX;
     end else begin
-      lost_nxt = lost_r + LOST_W'(dropped);
+      lost_nxt = lost_r + LOST_W'(dropped) + LOST_W'(merge_lost);
     end
   end
 
@@ -106,21 +124,31 @@ module qz_regs_log
 
   // Store records
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < NUM_SUBCH; s++) begin
+    for (int s = 0; s < LOG_INPUTS; s++) begin
       if (push[s]) begin
-        mem_r[push_slot[s]] <= '{subch: SUBCH_W'(s), rec: i_log_rec[s]};
+        mem_r[push_slot[s]] <= '{subch: SUBCH_W'(s / 2), rec: i_log_rec[s]};
       end
     end
   end
 
-  // Classify records per subchannel and rank
+  // Classify records per input and rank
   always_comb begin
-    for (int s = 0; s < NUM_SUBCH; s++) begin
+    for (int s = 0; s < LOG_INPUTS; s++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
         ce_hit[s][r] = i_log_valid[s] && (32'(i_log_rec[s].rank) == r) &&
             (i_log_rec[s].kind == LOG_CORRECTED);
         ue_hit[s][r] = i_log_valid[s] && (32'(i_log_rec[s].rank) == r) &&
             (i_log_rec[s].kind == LOG_UNCORR || i_log_rec[s].kind == LOG_POISON_READ);
+      end
+    end
+  end
+
+  // Add up both records of a subchannel
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        ce_inc[s][r] = 2'(ce_hit[2*s][r]) + 2'(ce_hit[2*s+1][r]);
+        ue_inc[s][r] = 2'(ue_hit[2*s][r]) + 2'(ue_hit[2*s+1][r]);
       end
     end
   end
@@ -133,11 +161,15 @@ module qz_regs_log
     end else begin
       for (int s = 0; s < NUM_SUBCH; s++) begin
         for (int r = 0; r < NUM_RANKS; r++) begin
-          if (ce_hit[s][r] && ce_count_r[s][r] != '1) begin
-            ce_count_r[s][r] <= ce_count_r[s][r] + 1'b1;
+          if (ce_count_r[s][r] > '1 - ERR_COUNT_W'(ce_inc[s][r])) begin
+            ce_count_r[s][r] <= '1;
+          end else begin
+            ce_count_r[s][r] <= ce_count_r[s][r] + ERR_COUNT_W'(ce_inc[s][r]);
           end
-          if (ue_hit[s][r] && ue_count_r[s][r] != '1) begin
-            ue_count_r[s][r] <= ue_count_r[s][r] + 1'b1;
+          if (ue_count_r[s][r] > '1 - ERR_COUNT_W'(ue_inc[s][r])) begin
+            ue_count_r[s][r] <= '1;
+          end else begin
+            ue_count_r[s][r] <= ue_count_r[s][r] + ERR_COUNT_W'(ue_inc[s][r]);
           end
         end
       end
@@ -146,34 +178,43 @@ module qz_regs_log
 
   // Report events for the interrupt status
   always_comb begin
-    o_ce_event = 1'b0;
-    o_ue_event = 1'b0;
-    for (int s = 0; s < NUM_SUBCH; s++) begin
+    o_ce_event        = 1'b0;
+    o_ue_event        = 1'b0;
+    o_isolation_event = 1'b0;
+    o_sweep_event     = 1'b0;
+    for (int s = 0; s < LOG_INPUTS; s++) begin
       if (i_log_valid[s]) begin
         if (i_log_rec[s].kind == LOG_CORRECTED) begin
           o_ce_event = 1'b1;
         end
         if (i_log_rec[s].kind == LOG_UNCORR || i_log_rec[s].kind == LOG_POISON_READ ||
-            i_log_rec[s].kind == LOG_POISON_SET) begin
+            i_log_rec[s].kind == LOG_POISON_SET || i_log_rec[s].kind == LOG_SCRUB_POISON) begin
           o_ue_event = 1'b1;
+        end
+        if (i_log_rec[s].kind == LOG_ISO_RESULT) begin
+          o_isolation_event = 1'b1;
+        end
+        if (i_log_rec[s].kind == LOG_RH_SWEEP) begin
+          o_sweep_event = 1'b1;
         end
       end
     end
   end
 
-  assign o_overflow_event = (dropped != '0);
+  assign o_overflow_event = (dropped != '0) || (merge_lost != '0);
 
   // Format the oldest record
   assign head = (count_r != '0) ? mem_r[rd_ptr_r] : '0;
 
   always_comb begin
     o_head_data0        = '0;
-    o_head_data0[2:0]   = head.rec.kind;
-    o_head_data0[3]     = head.subch;
-    o_head_data0[4]     = head.rec.rank;
-    o_head_data0[7:5]   = head.rec.device;
-    o_head_data0[11:8]  = head.rec.beat;
-    o_head_data0[19:12] = head.rec.syndrome;
+    o_head_data0[3:0]   = head.rec.kind;
+    o_head_data0[4]     = head.subch;
+    o_head_data0[5]     = head.rec.rank;
+    o_head_data0[8:6]   = head.rec.device;
+    o_head_data0[12:9]  = head.rec.beat;
+    o_head_data0[20:13] = head.rec.syndrome;
+    o_head_data0[23:21] = head.rec.result;
     o_head_data1        = '0;
     o_head_data1[15:0]  = head.rec.row;
     o_head_data1[18:16] = head.rec.bg;
@@ -215,7 +256,14 @@ module qz_regs_log
   assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_nxt >= lost_r)
   else $error("lost-record count went down");
 
-  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_kind_check
+  a_lost_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    merge_lost != '0 && lost_r != LOST_MAX |=> lost_r > $past(
+      lost_r
+  ))
+  else $error("record lost in a merge buffer not counted");
+
+  for (genvar s = 0; s < LOG_INPUTS; s++) begin : g_kind_check
     a_record_kind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_log_valid[s] |-> i_log_rec[s].kind != LOG_NONE)

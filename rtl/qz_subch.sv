@@ -9,18 +9,37 @@ module qz_subch
     input logic i_rst_n,
 
     // Configuration
-    input timing_t                     i_timing,
-    input sched_cfg_t                  i_sched_cfg,
-    input logic                        i_enable,
-    input start_mode_e                 i_start_mode,
-    input logic                        i_phy_init_done,
-    input dev_mark_t   [NUM_RANKS-1:0] i_dev_mark,
+    input timing_t                            i_timing,
+    input sched_cfg_t                         i_sched_cfg,
+    input logic                               i_enable,
+    input start_mode_e                        i_start_mode,
+    input logic                               i_phy_init_done,
+    input dev_mark_t   [       NUM_RANKS-1:0] i_dev_mark,
+    input rh_cfg_t                            i_rh_cfg,
+    input logic        [       PD_IDLE_W-1:0] i_pd_idle,
+    input logic        [SCRUB_INTERVAL_W-1:0] i_scrub_interval,
+    input logic        [ CAPACITY_UNIT_W-1:0] i_capacity_mib,
 
-    // Status
-    output logic     o_running,
-    output logic     o_idle,
-    output logic     o_log_valid,
-    output log_rec_t o_log_rec,
+    // ADR drain
+    input  logic i_drain,
+    input  logic i_drain_idle,
+    output logic o_sr_done,
+    output logic o_wq_empty,
+    output logic o_phy_wr_idle,
+    output logic o_rec_idle,
+    output logic o_rh_idle,
+
+    // Status and events; record 0 is the PHY interface's, record 1 the merge buffer's
+    output logic                o_running,
+    output logic                o_idle,
+    output logic                o_isolating,
+    output logic                o_rh_sweep,
+    output power_state_t        o_power_state,
+    output mark_set_t           o_mark_set,
+    output subch_events_t       o_events,
+    output logic          [1:0] o_log_valid,
+    output log_rec_t      [1:0] o_log_rec,
+    output logic          [1:0] o_log_lost,
 
     // Front end
     input  logic     i_wr_valid,
@@ -112,6 +131,14 @@ module qz_subch
   wr_data_t wr_data;
   logic dec_valid;
   dec_line_t dec_line;
+
+  // Records for the merge buffer
+  logic rec_log_valid;
+  log_rec_t rec_log;
+  logic scrub_log_valid;
+  log_rec_t scrub_log;
+  logic rh_log_valid;
+  log_rec_t rh_log;
 
   // Read queue
   qz_rq u_rq (
@@ -265,8 +292,8 @@ module qz_subch
       .o_rd_credit_ok    (rd_credit_ok),
       .o_dec_valid       (dec_valid),
       .o_dec_line        (dec_line),
-      .o_log_valid       (o_log_valid),
-      .o_log_rec         (o_log_rec),
+      .o_log_valid       (o_log_valid[0]),
+      .o_log_rec         (o_log_rec[0]),
       .o_phy_row_valid   (o_phy_row_valid),
       .o_phy_row_cmd     (o_phy_row_cmd),
       .o_phy_row_rank    (o_phy_row_rank),
@@ -286,6 +313,52 @@ module qz_subch
       .i_phy_rddata      (i_phy_rddata)
   );
 
+  // Records of the recovery engine, the scrubber and the tracker
+  qz_log_merge u_log_merge (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rec_valid  (rec_log_valid),
+      .i_rec        (rec_log),
+      .i_scrub_valid(scrub_log_valid),
+      .i_scrub      (scrub_log),
+      .i_rh_valid   (rh_log_valid),
+      .i_rh         (rh_log),
+      .o_valid      (o_log_valid[1]),
+      .o_rec        (o_log_rec[1]),
+      .o_lost       (o_log_lost)
+  );
+
+  // Recovery engine, not yet connected
+  assign rec_log_valid = 1'b0;
+  assign rec_log = '0;
+  assign o_rec_idle = 1'b1;
+  assign o_isolating = 1'b0;
+  assign o_mark_set = '0;
+
+  // Patrol scrub, not yet connected
+  assign scrub_log_valid = 1'b0;
+  assign scrub_log = '0;
+
+  // Row-hammer tracker, not yet connected
+  assign rh_log_valid = 1'b0;
+  assign rh_log = '0;
+  assign o_rh_idle = 1'b1;
+  assign o_rh_sweep = 1'b0;
+
+  // Power control and drain, not yet connected
+  assign o_power_state = '0;
+  assign o_sr_done = 1'b0;
+  assign o_events = '0;
+
+  // Settings of the units above, not yet connected
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_settings;
+  assign unused_settings = ^{i_rh_cfg, i_pd_idle, i_scrub_interval, i_capacity_mib, i_drain,
+                             i_drain_idle};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign o_wq_empty = wq_empty;
+  assign o_phy_wr_idle = phy_idle;
   assign o_idle = rq_empty && wq_empty && phy_idle;
 
 `ifndef SYNTHESIS
