@@ -308,7 +308,28 @@ void RefModel::apply_faults(uint64_t line, const Version& version, std::array<ui
   }
 }
 
-LineOutcome RefModel::outcome(uint64_t line, const Version& version, bool consume) {
+// Devices whose stuck bits fail the pattern test of an isolation of the line
+bool RefModel::isolation_may_poison(uint64_t line, const Version& version) const {
+  std::array<uint64_t, kBeatsPerLine> raw;
+  ecc_.encode_line(version.data, raw);
+  apply_faults(line, version, raw, false);
+  LineData data;
+  if (ecc_.decode_line(raw, -1, data) != Ecc::Verdict::Uncorrectable) return false;
+
+  // A stuck bit fails one of the two patterns, a stored flip is overwritten
+  const DramAddr dram = map_line(build_, line, bg_hash_);
+  unsigned failing = 0;
+  for (const Fault& fault : faults_) {
+    if (fault.kind != Fault::Kind::Stuck) continue;
+    const bool hit = fault.whole_rank ? (fault.subch == dram.subch && fault.rank == dram.rank) : fault.line == line;
+    if (!hit || fault.beat_mask == 0) continue;
+    for (int device = 0; device < kDevices; ++device)
+      if ((fault.bit_mask >> (8 * device)) & 0xff) failing |= 1u << device;
+  }
+  return __builtin_popcount(failing) != 1;
+}
+
+LineOutcome RefModel::recovery_outcome(uint64_t line, const Version& version) {
   LineOutcome result;
   result.serial = version.serial;
   result.known = version.known;
@@ -317,13 +338,54 @@ LineOutcome RefModel::outcome(uint64_t line, const Version& version, bool consum
   std::array<uint64_t, kBeatsPerLine> first = raw;
   apply_faults(line, version, first, true);
   const int mark = mark_of(line);
-  Ecc::Verdict verdict = ecc_.decode_line(first, mark, result.data);
+  const bool may_poison = version.may_poison || isolation_may_poison(line, version);
 
-  // Retry once when the first read is uncorrectable
+  // A marked rank is erasure-decoded and has no detection left
+  if (mark >= 0) {
+    result.corrected = ecc_.decode_line(first, mark, result.data) == Ecc::Verdict::Corrected;
+    result.poison = result.data == Ecc::poison_signature();
+    result.poison_allowed = may_poison;
+    return result;
+  }
+
+  // Without a mark only the true data is released, after the retry or the isolation
+  LineData decoded;
+  Ecc::Verdict verdict = ecc_.decode_line(first, -1, decoded);
   if (verdict == Ecc::Verdict::Uncorrectable) {
     std::array<uint64_t, kBeatsPerLine> second = raw;
     apply_faults(line, version, second, false);
-    verdict = ecc_.decode_line(second, mark, result.data);
+    verdict = ecc_.decode_line(second, -1, decoded);
+    result.poison_allowed = verdict == Ecc::Verdict::Uncorrectable;
+  }
+  result.corrected = verdict == Ecc::Verdict::Corrected;
+  result.data = version.data;
+  result.poison = version.data == Ecc::poison_signature();
+  result.poison_allowed = result.poison_allowed || may_poison;
+  return result;
+}
+
+LineOutcome RefModel::outcome(uint64_t line, const Version& version, bool consume) {
+  LineOutcome result;
+  if (recovery_rules_) {
+    result = recovery_outcome(line, version);
+  } else {
+    result.serial = version.serial;
+    result.known = version.known;
+    std::array<uint64_t, kBeatsPerLine> raw;
+    ecc_.encode_line(version.data, raw);
+    std::array<uint64_t, kBeatsPerLine> first = raw;
+    apply_faults(line, version, first, true);
+    const int mark = mark_of(line);
+    Ecc::Verdict verdict = ecc_.decode_line(first, mark, result.data);
+
+    // Retry once when the first read is uncorrectable
+    if (verdict == Ecc::Verdict::Uncorrectable) {
+      std::array<uint64_t, kBeatsPerLine> second = raw;
+      apply_faults(line, version, second, false);
+      verdict = ecc_.decode_line(second, mark, result.data);
+    }
+    result.corrected = verdict == Ecc::Verdict::Corrected;
+    result.poison = verdict == Ecc::Verdict::Uncorrectable || result.data == Ecc::poison_signature();
   }
   if (consume) {
     faults_.erase(std::remove_if(faults_.begin(), faults_.end(),
@@ -333,8 +395,6 @@ LineOutcome RefModel::outcome(uint64_t line, const Version& version, bool consum
                                  }),
                   faults_.end());
   }
-  result.corrected = verdict == Ecc::Verdict::Corrected;
-  result.poison = verdict == Ecc::Verdict::Uncorrectable || result.data == Ecc::poison_signature();
 
   // Faults on bytes nobody wrote leave the outcome open
   if (result.known != full_mask()) {
@@ -346,6 +406,7 @@ LineOutcome RefModel::outcome(uint64_t line, const Version& version, bool consum
     if (touched) {
       result.known = 0;
       result.poison = false;
+      result.poison_allowed = result.poison_allowed || recovery_rules_;
     }
   }
   return result;
@@ -459,6 +520,10 @@ void RefModel::write_accepted(WriteTxn& txn, uint64_t cycle) {
         if ((write.mask >> i) & 1) merged[i] = write.data[i];
       next.data = merged;
       next.known = known | write.mask;
+
+      // The RMW read may meet an isolation that cannot mark a single device
+      if (recovery_rules_)
+        next.may_poison = base.may_poison || (stored_error && isolation_may_poison(write.line, base));
     }
     next.poison = next.data == Ecc::poison_signature();
     if (write.line == watched_line())
@@ -562,9 +627,17 @@ std::string RefModel::check_read_beat(ReadTxn& txn, int beat, const uint8_t* rda
   // Keep the versions whose verdict matches the beat
   const bool poisoned = resp == kSlvErr && ruser == 1;
   const bool okay = resp == kOkay && ruser == 0;
+  // Every beat of a line carries the same verdict
+  if ((poisoned || okay) && group.poisoned >= 0 && group.poisoned != static_cast<int>(poisoned)) {
+    std::snprintf(text, sizeof text, "read id %d addr 0x%llx beat %d line 0x%llx: %s beat in a line whose earlier beats were %s",
+                  txn.id, static_cast<unsigned long long>(txn.addr), beat, static_cast<unsigned long long>(group.line),
+                  poisoned ? "poison" : "OKAY", group.poisoned ? "poison" : "OKAY");
+    return text;
+  }
+  if (poisoned || okay) group.poisoned = poisoned ? 1 : 0;
   std::vector<LineOutcome> kept;
   for (const LineOutcome& option : group.options)
-    if (option.poison ? poisoned : okay) kept.push_back(option);
+    if (option.poison ? poisoned : (okay || (option.poison_allowed && poisoned))) kept.push_back(option);
 
   // Each byte of a clean beat must come from one of those versions. A read that
   // meets an unacknowledged write may hold some of its bytes and not others.

@@ -112,7 +112,8 @@ struct Fault {
 // Expected outcome of one line of a read
 struct LineOutcome {
   bool decerr = false;
-  bool poison = false;
+  bool poison = false;          // the read must return poison
+  bool poison_allowed = false;  // poison or the data are both correct
   bool corrected = false;
   uint64_t serial = 0;
   LineData data{};
@@ -139,6 +140,17 @@ class RefModel {
   }
   void set_device_mark(int subch, int rank, int device);
   void set_unwritten_zero(bool zero) { unwritten_zero_ = zero; }
+
+  // Recovery rules of the ECC sections: a corrected line in a rank without a
+  // mark is released only with its true data, an uncorrectable line may
+  // return poison or, once an isolation has marked the device, its true
+  // data, and an isolation may store a line poisoned when it cannot mark a
+  // single device. Reads of a rank whose mark the model knows are
+  // erasure-decoded and must return the true data with OKAY where the faults
+  // lie in the marked device. Off by default, which keeps the single-retry
+  // rules without isolation.
+  void set_recovery_rules(bool on) { recovery_rules_ = on; }
+  bool recovery_rules() const { return recovery_rules_; }
   uint64_t capacity_bytes() const { return capacity_bytes_; }
   bool bg_hash() const { return bg_hash_; }
 
@@ -186,6 +198,7 @@ class RefModel {
     LineData data;
     uint64_t known;
     bool poison;
+    bool may_poison = false;  // an isolation may have stored it poisoned
     uint64_t acked_cycle;
     const WriteTxn* writer;
     std::vector<uint64_t> flips;  // stored flip masks per beat, empty when none
@@ -200,6 +213,8 @@ class RefModel {
   void apply_faults(uint64_t line, const Version& version, std::array<uint64_t, kBeatsPerLine>& raw,
                     bool with_transient) const;
   LineOutcome outcome(uint64_t line, const Version& version, bool consume);
+  LineOutcome recovery_outcome(uint64_t line, const Version& version);
+  bool isolation_may_poison(uint64_t line, const Version& version) const;
   int mark_of(uint64_t line) const;
 
   Build build_;
@@ -207,6 +222,7 @@ class RefModel {
   uint64_t capacity_bytes_;
   bool bg_hash_ = false;
   bool unwritten_zero_ = true;
+  bool recovery_rules_ = false;
   uint64_t persist_base_ = 0;
   uint64_t persist_limit_ = 0;
   uint64_t persistent_lines_ = 0;
@@ -258,6 +274,7 @@ struct ReadTxn {
     uint64_t line = 0;
     uint64_t base_serial = 0;
     bool started = false;
+    int poisoned = -1;  // whether the beats seen so far were poison, -1 before the first
     std::vector<LineOutcome> options;  // outcomes still consistent with the beats seen
   };
   bool decerr = false;
