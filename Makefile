@@ -17,6 +17,7 @@ TB_SIM_BUILD := $(BUILD)/tb-sim
 TB_RTL_F := $(SIM_F)
 TB_JOBS ?= 4
 include dv/tb/tb.mk
+include dv/model/model.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test mutants model clean \
         test-hmatrix test-ecc test-phy-if test-wq test-sched test-top test-top-verilator tb-build-sim
@@ -43,7 +44,7 @@ elab:
 
 # Self-checking tests; dv/run_suite.sh runs the targets below and adds up their results
 test:
-	@dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-wq test-sched tb-selftest test-top test-top-verilator
+	@dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-wq test-sched tb-selftest test-model test-top test-top-verilator
 
 # Parity-check matrix proof
 $(BUILD)/venv/done:
