@@ -5,7 +5,8 @@ module qz_phy_if
 #(
     parameter int NUM_RANKS = 2,
     parameter int WL_MAX = 16,
-    parameter int RD_DEPTH = 32
+    parameter int RD_DEPTH = 32,
+    parameter int HARD_BITS = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -19,16 +20,20 @@ module qz_phy_if
     output logic                      o_init_done,
     output logic                      o_idle,
 
-    // Scheduler and write queue
-    input  row_issue_t i_row_issue,
-    input  col_issue_t i_col_issue,
-    input  logic       i_wr_data_valid,
-    input  wr_data_t   i_wr_data,
-    output logic       o_rd_credit_ok,
+    // Scheduler, write queue and recovery engine
+    input  row_issue_t                   i_row_issue,
+    input  col_issue_t                   i_col_issue,
+    input  logic                         i_wr_data_valid,
+    input  wr_data_t                     i_wr_data,
+    input  logic                         i_rec_wr_data_valid,
+    input  rec_wr_data_t                 i_rec_wr_data,
+    input  hard_bit_t    [HARD_BITS-1:0] i_hard_bits,
+    output logic                         o_rd_credit_ok,
 
     // Decoded lines and error records
     output logic      o_dec_valid,
     output dec_line_t o_dec_line,
+    output line_raw_t o_raw_line,
     output logic      o_log_valid,
     output log_rec_t  o_log_rec,
 
@@ -80,71 +85,91 @@ module qz_phy_if
   typedef struct packed {
     src_e                src;
     logic [WQ_IDX_W-1:0] idx;
+    logic                raw;
     rd_addr_t            addr;
   } rd_entry_t;
 
+  typedef logic [BEATS_PER_LINE-1:0][BEAT_CHECK_BITS-1:0] line_check_t;
+
   // Command ports
-  row_cmd_e                        row_cmd_r;
-  logic       [        RANK_W-1:0] row_rank_r;
-  logic       [          BG_W-1:0] row_bg_r;
-  logic       [        BANK_W-1:0] row_bank_r;
-  logic       [         ROW_W-1:0] row_row_r;
-  logic                            col_valid_r;
-  logic                            col_wr_r;
-  logic                            col_ap_r;
-  logic       [        RANK_W-1:0] col_rank_r;
-  logic       [          BG_W-1:0] col_bg_r;
-  logic       [        BANK_W-1:0] col_bank_r;
-  logic       [         COL_W-1:0] col_col_r;
+  row_cmd_e                                               row_cmd_r;
+  logic        [         RANK_W-1:0]                      row_rank_r;
+  logic        [           BG_W-1:0]                      row_bg_r;
+  logic        [         BANK_W-1:0]                      row_bank_r;
+  logic        [          ROW_W-1:0]                      row_row_r;
+  logic                                                   col_valid_r;
+  logic                                                   col_wr_r;
+  logic                                                   col_ap_r;
+  logic        [         RANK_W-1:0]                      col_rank_r;
+  logic        [           BG_W-1:0]                      col_bg_r;
+  logic        [         BANK_W-1:0]                      col_bank_r;
+  logic        [          COL_W-1:0]                      col_col_r;
 
   // Write data path
-  logic                            wr_issue;
-  logic       [        WL_MAX-1:0] wr_due_r;
-  logic                            wr_start;
-  logic                            wr_second_r;
-  line_data_t                      wr_mem_r        [       WR_DEPTH];
-  logic       [      WR_DEPTH-1:0] wr_poison_r;
-  logic       [      WR_PTR_W-1:0] wr_wptr_r;
-  logic       [      WR_PTR_W-1:0] wr_rptr_r;
-  logic       [      WR_CNT_W-1:0] wr_count_r;
-  logic                            wr_push;
-  logic                            wr_pop;
-  wr_data_t                        wr_head;
-  logic       [HALF_LINE_BITS-1:0] wr_half;
+  logic                                                   wr_issue;
+  logic        [         WL_MAX-1:0]                      wr_due_r;
+  logic                                                   wr_start;
+  logic                                                   wr_second_r;
+  line_data_t                                             wr_mem_r        [       WR_DEPTH];
+  line_check_t                                            wr_check_r      [       WR_DEPTH];
+  logic        [       WR_DEPTH-1:0]                      wr_poison_r;
+  logic        [       WR_DEPTH-1:0]                      wr_raw_r;
+  logic        [       WR_PTR_W-1:0]                      wr_wptr_r;
+  logic        [       WR_PTR_W-1:0]                      wr_rptr_r;
+  logic        [       WR_CNT_W-1:0]                      wr_count_r;
+  logic                                                   wr_push;
+  logic                                                   wr_pop;
+  line_data_t                                             wr_push_data;
+  line_check_t                                            wr_push_check;
+  wr_data_t                                               wr_head;
+  logic                                                   wr_head_raw;
+  line_check_t                                            wr_head_check;
+  logic        [ HALF_LINE_BITS-1:0]                      wr_half;
+  logic        [BEATS_PER_CYCLE-1:0][BEAT_CHECK_BITS-1:0] wr_half_check;
 
   // Open rows, for the address of error records
-  logic       [         ROW_W-1:0] open_row_r      [ROW_TABLE_DEPTH];
-  logic       [   ROW_TABLE_W-1:0] act_slot;
-  logic       [   ROW_TABLE_W-1:0] rd_slot;
+  logic        [          ROW_W-1:0]                      open_row_r      [ROW_TABLE_DEPTH];
+  logic        [    ROW_TABLE_W-1:0]                      act_slot;
+  logic        [    ROW_TABLE_W-1:0]                      rd_slot;
 
   // Read FIFO
-  logic                            rd_issue;
-  rd_entry_t                       rd_entry;
-  rd_entry_t                       rd_mem_r        [       RD_DEPTH];
-  logic       [      RD_PTR_W-1:0] rd_wptr_r;
-  logic       [      RD_PTR_W-1:0] rd_rptr_r;
-  logic       [      RD_CNT_W-1:0] rd_count_r;
-  rd_entry_t                       rd_head;
-  dev_mark_t                       rd_mark;
+  logic                                                   rd_issue;
+  rd_entry_t                                              rd_entry;
+  rd_entry_t                                              rd_mem_r        [       RD_DEPTH];
+  logic        [       RD_PTR_W-1:0]                      rd_wptr_r;
+  logic        [       RD_PTR_W-1:0]                      rd_rptr_r;
+  logic        [       RD_CNT_W-1:0]                      rd_count_r;
+  rd_entry_t                                              rd_head;
+  dev_mark_t   [      NUM_RANKS-1:0]                      mark_r;
+  dev_mark_t                                              rd_mark;
+  logic        [      HARD_BITS-1:0]                      known_valid;
+  logic        [      HARD_BITS-1:0][     BEAT_IDX_W-1:0] known_beat;
+  logic        [      HARD_BITS-1:0][     SYNDROME_W-1:0] known_syndrome;
 
   // Read data
-  logic                            rdata_valid_r;
-  logic       [    PHY_DATA_W-1:0] rdata_r;
-  logic                            rdata_second_r;
-  logic                            rdata_keep_r;
-  logic                            rdata_first;
-  logic                            rdata_accept;
-  logic                            rdata_stray;
-  logic                            dec_in_valid;
-  rd_addr_t                        line_addr_r;
-  rd_addr_t                        log_addr_r;
+  logic                                                   rdata_valid_r;
+  logic        [     PHY_DATA_W-1:0]                      rdata_r;
+  logic                                                   rdata_second_r;
+  logic                                                   rdata_keep_r;
+  logic                                                   rdata_first;
+  logic                                                   rdata_accept;
+  logic                                                   rdata_stray;
+  logic                                                   dec_in_valid;
+  rd_addr_t                                               line_addr_r;
+  rd_addr_t                                               log_addr_r;
+  logic                                                   line_raw_r;
+  logic                                                   log_raw_r;
+  logic                                                   line_rec_r;
+  logic        [     PHY_DATA_W-1:0]                      raw_first_r;
+  logic        [     PHY_DATA_W-1:0]                      raw_second_r;
 
   // Decoder output and error records
-  logic                            dec_valid;
-  dec_line_t                       dec_line;
-  logic                            stray_pending_r;
-  logic                            log_valid_r;
-  log_rec_t                        log_rec_r;
+  logic                                                   dec_valid;
+  dec_line_t                                              dec_line;
+  logic                                                   dec_log;
+  logic                                                   stray_pending_r;
+  logic                                                   log_valid_r;
+  log_rec_t                                               log_rec_r;
 
   // Register the row command port
   always_ff @(posedge i_clk) begin
@@ -232,12 +257,30 @@ module qz_phy_if
     end
   end
 
-  // Hold write data until it is due. The poison flags sit in their own
-  // register so that the data array stays within the size kept in flops.
-  assign wr_push = i_wr_data_valid;
+  // Split raw recovery beats into the data array and the check-byte array
+  always_comb begin
+    wr_push_data  = i_wr_data.data;
+    wr_push_check = '0;
+    if (i_rec_wr_data_valid) begin
+      wr_push_data = i_rec_wr_data.beats[LINE_BITS-1:0];
+      for (int k = 0; k < BEATS_PER_LINE; k++) begin
+        wr_push_check[k] = i_rec_wr_data.beats[k*BEAT_BITS+BEAT_DATA_BITS+:BEAT_CHECK_BITS];
+        if (i_rec_wr_data.raw) begin
+          wr_push_data[k*BEAT_DATA_BITS+:BEAT_DATA_BITS] =
+              i_rec_wr_data.beats[k*BEAT_BITS+:BEAT_DATA_BITS];
+        end
+      end
+    end
+  end
+
+  // Hold write data until it is due. The flags and check bytes sit in their
+  // own registers so that each array stays within the size kept in flops.
+  assign wr_push = i_wr_data_valid || i_rec_wr_data_valid;
   assign wr_pop = wr_second_r;
   assign wr_head.data = wr_mem_r[wr_rptr_r];
   assign wr_head.poison = wr_poison_r[wr_rptr_r];
+  assign wr_head_raw = wr_raw_r[wr_rptr_r];
+  assign wr_head_check = wr_check_r[wr_rptr_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -257,14 +300,18 @@ module qz_phy_if
 
   always_ff @(posedge i_clk) begin
     if (wr_push) begin
-      wr_mem_r[wr_wptr_r]    <= i_wr_data.data;
-      wr_poison_r[wr_wptr_r] <= i_wr_data.poison;
+      wr_mem_r[wr_wptr_r]    <= wr_push_data;
+      wr_check_r[wr_wptr_r]  <= wr_push_check;
+      wr_poison_r[wr_wptr_r] <= i_wr_data_valid && i_wr_data.poison;
+      wr_raw_r[wr_wptr_r]    <= i_rec_wr_data_valid && i_rec_wr_data.raw;
     end
   end
 
   // Encode one half line per cycle
   assign wr_half = wr_second_r ? wr_head.data[LINE_BITS-1:HALF_LINE_BITS] :
       wr_head.data[HALF_LINE_BITS-1:0];
+  assign wr_half_check = wr_second_r ? wr_head_check[BEATS_PER_LINE-1:BEATS_PER_CYCLE] :
+      wr_head_check[BEATS_PER_CYCLE-1:0];
 
   qz_ecc_enc u_enc (
       .i_clk   (i_clk),
@@ -272,7 +319,9 @@ module qz_phy_if
       .i_valid (wr_start || wr_second_r),
       .i_second(wr_second_r),
       .i_poison(wr_head.poison),
+      .i_raw   (wr_head_raw),
       .i_data  (wr_half),
+      .i_check (wr_half_check),
       .o_valid (o_phy_wrdata_valid),
       .o_beats (o_phy_wrdata)
   );
@@ -294,6 +343,7 @@ module qz_phy_if
     rd_entry           = '0;
     rd_entry.src       = i_col_issue.src;
     rd_entry.idx       = i_col_issue.idx;
+    rd_entry.raw       = i_col_issue.raw;
     rd_entry.addr.rank = i_col_issue.rank;
     rd_entry.addr.bg   = i_col_issue.bg;
     rd_entry.addr.bank = i_col_issue.bank;
@@ -357,27 +407,52 @@ module qz_phy_if
     end
   end
 
-  // Take the mark of the read's rank when its data returns
+  // Take the marks as they were in the first data cycle, which rdata_r now holds
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_r <= '0;
+    end else begin
+      mark_r <= i_dev_mark;
+    end
+  end
+
   always_comb begin
     rd_mark = '0;
     for (int r = 0; r < NUM_RANKS; r++) begin
       if (32'(rd_head.addr.rank) == r) begin
-        rd_mark = i_dev_mark[r];
+        rd_mark = mark_r[r];
       end
     end
   end
 
-  qz_ecc_dec u_dec (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(dec_in_valid),
-      .i_first(rdata_accept),
-      .i_beats(rdata_r),
-      .i_src  (rd_head.src),
-      .i_idx  (rd_head.idx),
-      .i_mark (rd_mark),
-      .o_valid(dec_valid),
-      .o_line (dec_line)
+  // Find the known hard single-bit faults of the line
+  always_comb begin
+    for (int e = 0; e < HARD_BITS; e++) begin
+      known_valid[e] = i_hard_bits[e].valid && i_hard_bits[e].addr.rank == rd_head.addr.rank &&
+          i_hard_bits[e].addr.row == rd_head.addr.row && i_hard_bits[e].addr.bg == rd_head.addr.bg &&
+          i_hard_bits[e].addr.bank == rd_head.addr.bank && i_hard_bits[e].addr.col == rd_head.addr.col;
+      known_beat[e] = i_hard_bits[e].beat;
+      known_syndrome[e] = i_hard_bits[e].syndrome;
+    end
+  end
+
+  qz_ecc_dec #(
+      .HARD_BITS(HARD_BITS)
+  ) u_dec (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_valid         (dec_in_valid),
+      .i_first         (rdata_accept),
+      .i_beats         (rdata_r),
+      .i_src           (rd_head.src),
+      .i_idx           (rd_head.idx),
+      .i_rank          (rd_head.addr.rank),
+      .i_mark          (rd_mark),
+      .i_known_valid   (known_valid),
+      .i_known_beat    (known_beat),
+      .i_known_syndrome(known_syndrome),
+      .o_valid         (dec_valid),
+      .o_line          (dec_line)
   );
 
   assign o_dec_valid = dec_valid;
@@ -387,29 +462,48 @@ module qz_phy_if
   always_ff @(posedge i_clk) begin
     if (rdata_accept) begin
       line_addr_r <= rd_head.addr;
+      line_raw_r  <= rd_head.raw;
+      line_rec_r  <= rd_head.src == SRC_RECOVERY;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (dec_in_valid && !rdata_accept) begin
       log_addr_r <= line_addr_r;
+      log_raw_r  <= line_raw_r;
     end
   end
 
-  // Report every line that was not clean, and every dropped burst
+  // Keep the received beats of a recovery read beside its decoded line. The
+  // engine has one read outstanding, so they hold until it takes them.
+  always_ff @(posedge i_clk) begin
+    if (rdata_accept && rd_head.src == SRC_RECOVERY) begin
+      raw_first_r <= rdata_r;
+    end
+    if (dec_in_valid && !rdata_accept && line_rec_r) begin
+      raw_second_r <= rdata_r;
+    end
+  end
+
+  assign o_raw_line = {raw_second_r, raw_first_r};
+
+  // Report every line that was not clean, and every dropped burst. A raw
+  // read carries a test pattern, so it gives no record.
+  assign dec_log = dec_valid && dec_line.verdict != VERDICT_CLEAN && !log_raw_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stray_pending_r <= 1'b0;
       log_valid_r     <= 1'b0;
     end else begin
-      log_valid_r <= (dec_valid && dec_line.verdict != VERDICT_CLEAN) || stray_pending_r;
-      stray_pending_r <= rdata_stray || (stray_pending_r && dec_valid &&
-                                         dec_line.verdict != VERDICT_CLEAN);
+      log_valid_r     <= dec_log || stray_pending_r;
+      stray_pending_r <= rdata_stray || (stray_pending_r && dec_log);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (dec_valid && dec_line.verdict != VERDICT_CLEAN) begin
+    if (dec_log) begin
+      log_rec_r.result   <= ISO_CLEAN;
       log_rec_r.rank     <= log_addr_r.rank;
       log_rec_r.device   <= dec_line.err_device;
       log_rec_r.beat     <= dec_line.err_beat;
@@ -440,14 +534,24 @@ module qz_phy_if
 
   a_wr_data_on_time :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_phy_col_valid && o_phy_col_wr |=> i_wr_data_valid)
+                   o_phy_col_valid && o_phy_col_wr |=> wr_push)
   else $error("write data missing the cycle after its WR");
 
   a_wr_data_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_data_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_push |-> $past(
       o_phy_col_valid && o_phy_col_wr
   ))
   else $error("write data without a WR");
+
+  a_wr_data_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(i_wr_data_valid && i_rec_wr_data_valid))
+  else $error("write data from the write queue and the recovery engine in one cycle");
+
+  a_raw_only_recovery :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_col_issue.valid && i_col_issue.raw |-> i_col_issue.src == SRC_RECOVERY)
+  else $error("raw column command of a source other than the recovery engine");
 
   a_wr_fifo_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_push |-> wr_count_r != WR_FULL || wr_pop)
@@ -495,6 +599,23 @@ module qz_phy_if
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_col_issue.valid |-> 32'(i_col_issue.rank) < NUM_RANKS)
   else $error("column command to a rank that is not built");
+
+  // Count recovery reads between their RD and their decoded line
+  int rec_reads;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_reads <= 0;
+    end else begin
+      rec_reads <= rec_reads + int'(rd_issue && i_col_issue.src == SRC_RECOVERY) -
+          int'(dec_valid && dec_line.src == SRC_RECOVERY);
+    end
+  end
+
+  a_one_recovery_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rd_issue && i_col_issue.src == SRC_RECOVERY |-> rec_reads == 0)
+  else $error("second recovery read while its raw line is still held");
 
   a_log_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rdata_stray && stray_pending_r))

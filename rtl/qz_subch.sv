@@ -289,9 +289,15 @@ module qz_subch
       .i_col_issue       (col_issue),
       .i_wr_data_valid   (wr_data_valid),
       .i_wr_data         (wr_data),
+      .i_rec_wr_data_valid(1'b0),
+      .i_rec_wr_data     ('0),
+      .i_hard_bits       ('0),
       .o_rd_credit_ok    (rd_credit_ok),
       .o_dec_valid       (dec_valid),
       .o_dec_line        (dec_line),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_raw_line        (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .o_log_valid       (o_log_valid[0]),
       .o_log_rec         (o_log_rec[0]),
       .o_phy_row_valid   (o_phy_row_valid),

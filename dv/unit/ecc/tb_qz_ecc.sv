@@ -9,6 +9,7 @@ module tb_qz_ecc;
   localparam int MAX_REPORTS = 20;
   localparam int RANDOM_LINES = 3000;
   localparam int DRAIN_CYCLES = 8;
+  localparam int HARD_BITS = 16;
 
   typedef logic [LINE_BEAT_BITS-1:0] raw_line_t;
 
@@ -28,48 +29,59 @@ module tb_qz_ecc;
     output int err_device
   );
 
-  logic                             clk;
-  logic                             rst_n;
+  logic                                                   clk;
+  logic                                                   rst_n;
 
-  logic                             dec_in_valid;
-  logic                             dec_in_first;
-  logic        [    PHY_DATA_W-1:0] dec_in_beats;
-  src_e                             dec_in_src;
-  logic        [      WQ_IDX_W-1:0] dec_in_idx;
-  dev_mark_t                        dec_in_mark;
-  logic                             dec_out_valid;
-  dec_line_t                        dec_out_line;
+  logic                                                   dec_in_valid;
+  logic                                                   dec_in_first;
+  logic        [     PHY_DATA_W-1:0]                      dec_in_beats;
+  src_e                                                   dec_in_src;
+  logic        [       WQ_IDX_W-1:0]                      dec_in_idx;
+  logic        [         RANK_W-1:0]                      dec_in_rank;
+  logic        [      HARD_BITS-1:0]                      dec_in_known_valid;
+  logic        [      HARD_BITS-1:0][     BEAT_IDX_W-1:0] dec_in_known_beat;
+  logic        [      HARD_BITS-1:0][     SYNDROME_W-1:0] dec_in_known_syndrome;
+  dev_mark_t                                              dec_in_mark;
+  logic                                                   dec_out_valid;
+  dec_line_t                                              dec_out_line;
 
-  logic                             enc_in_valid;
-  logic                             enc_in_second;
-  logic                             enc_in_poison;
-  logic        [HALF_LINE_BITS-1:0] enc_in_data;
-  logic                             enc_out_valid;
-  logic        [    PHY_DATA_W-1:0] enc_out_beats;
+  logic                                                   enc_in_valid;
+  logic                                                   enc_in_second;
+  logic                                                   enc_in_poison;
+  logic                                                   enc_in_raw;
+  logic        [ HALF_LINE_BITS-1:0]                      enc_in_data;
+  logic        [BEATS_PER_CYCLE-1:0][BEAT_CHECK_BITS-1:0] enc_in_check;
+  logic                                                   enc_out_valid;
+  logic        [     PHY_DATA_W-1:0]                      enc_out_beats;
 
-  int                               passed;
-  int                               failed;
-  int                               reports;
-  int unsigned                      rng_state;
-  int                               line_count;
+  int                                                     passed;
+  int                                                     failed;
+  int                                                     reports;
+  int unsigned                                            rng_state;
+  int                                                     line_count;
+  int                                                     known_count;
 
-  dec_line_t                        expected_q      [$];
-  string                            label_q         [$];
-  logic        [    PHY_DATA_W-1:0] enc_expected_q  [$];
-  logic                             enc_second_seen;
-  raw_line_t                        enc_last_line;
+  dec_line_t                                              expected_q            [$];
+  string                                                  label_q               [$];
+  logic        [     PHY_DATA_W-1:0]                      enc_expected_q        [$];
+  logic                                                   enc_second_seen;
+  raw_line_t                                              enc_last_line;
 
   qz_ecc_dec u_dec (
-      .i_clk  (clk),
+      .i_clk(clk),
       .i_rst_n(rst_n),
       .i_valid(dec_in_valid),
       .i_first(dec_in_first),
       .i_beats(dec_in_beats),
-      .i_src  (dec_in_src),
-      .i_idx  (dec_in_idx),
-      .i_mark (dec_in_mark),
+      .i_src(dec_in_src),
+      .i_idx(dec_in_idx),
+      .i_rank(dec_in_rank),
+      .i_mark(dec_in_mark),
+      .i_known_valid(dec_in_known_valid),
+      .i_known_beat(dec_in_known_beat),
+      .i_known_syndrome(dec_in_known_syndrome),
       .o_valid(dec_out_valid),
-      .o_line (dec_out_line)
+      .o_line(dec_out_line)
   );
 
   qz_ecc_enc u_enc (
@@ -78,7 +90,9 @@ module tb_qz_ecc;
       .i_valid (enc_in_valid),
       .i_second(enc_in_second),
       .i_poison(enc_in_poison),
+      .i_raw   (enc_in_raw),
       .i_data  (enc_in_data),
+      .i_check (enc_in_check),
       .o_valid (enc_out_valid),
       .o_beats (enc_out_beats)
   );
@@ -128,6 +142,9 @@ module tb_qz_ecc;
     int err_syndrome;
     int err_device;
     dev_mark_t mark;
+    logic [HARD_BITS-1:0] known_valid;
+    logic [HARD_BITS-1:0][BEAT_IDX_W-1:0] known_beat;
+    logic [HARD_BITS-1:0][SYNDROME_W-1:0] known_syndrome;
 
     mark = make_mark(device);
     ecc_model_decode(beats, int'(mark.valid), int'(mark.device), model_data, verdict, err_beat,
@@ -144,30 +161,61 @@ module tb_qz_ecc;
     expected              = '0;
     expected.src          = src_e'(next_random() % 4);
     expected.idx          = WQ_IDX_W'(next_random());
+    expected.rank         = RANK_W'(next_random());
+    expected.erasure      = mark.valid;
     expected.verdict      = verdict_e'(verdict[1:0]);
     expected.err_beat     = BEAT_IDX_W'(err_beat);
     expected.err_syndrome = SYNDROME_W'(err_syndrome);
     expected.err_device   = DEVICE_W'(err_device);
     expected.data         = model_data;
+
+    // Offer known faults, one of them at times the very correction of this line
+    known_valid           = HARD_BITS'({next_random(), next_random()});
+    known_beat            = '0;
+    known_syndrome        = '0;
+    for (int e = 0; e < HARD_BITS; e++) begin
+      known_beat[e]     = BEAT_IDX_W'(next_random());
+      known_syndrome[e] = SYNDROME_W'(next_random());
+    end
+    if (next_random() % 2 == 0) begin
+      int e;
+      e                 = int'(next_random() % HARD_BITS);
+      known_beat[e]     = expected.err_beat;
+      known_syndrome[e] = expected.err_syndrome;
+    end
+    for (int e = 0; e < HARD_BITS; e++) begin
+      if (known_valid[e] && known_beat[e] == expected.err_beat &&
+          known_syndrome[e] == expected.err_syndrome && expected.verdict == VERDICT_CORRECTED &&
+          !mark.valid) begin
+        expected.known_bit = 1'b1;
+      end
+    end
+    known_count += int'(expected.known_bit);
     expected_q.push_back(expected);
     label_q.push_back(label);
     line_count++;
 
     // First half carries the line's source, index and mark
-    dec_in_valid <= 1'b1;
-    dec_in_first <= 1'b1;
-    dec_in_beats <= beats[PHY_DATA_W-1:0];
-    dec_in_src   <= expected.src;
-    dec_in_idx   <= expected.idx;
-    dec_in_mark  <= mark;
+    dec_in_valid          <= 1'b1;
+    dec_in_first          <= 1'b1;
+    dec_in_beats          <= beats[PHY_DATA_W-1:0];
+    dec_in_src            <= expected.src;
+    dec_in_idx            <= expected.idx;
+    dec_in_rank           <= expected.rank;
+    dec_in_mark           <= mark;
+    dec_in_known_valid    <= known_valid;
+    dec_in_known_beat     <= known_beat;
+    dec_in_known_syndrome <= known_syndrome;
     @(posedge clk);
 
     // Second half: the decoder must ignore these fields
     dec_in_first <= 1'b0;
     dec_in_beats <= beats[LINE_BEAT_BITS-1:PHY_DATA_W];
-    dec_in_src   <= src_e'(next_random() % 4);
-    dec_in_idx   <= WQ_IDX_W'(next_random());
-    dec_in_mark  <= make_mark(int'(next_random() % 6) - 1);
+    dec_in_src <= src_e'(next_random() % 4);
+    dec_in_idx <= WQ_IDX_W'(next_random());
+    dec_in_rank <= RANK_W'(next_random());
+    dec_in_mark <= make_mark(int'(next_random() % 6) - 1);
+    dec_in_known_valid <= ~known_valid;
     @(posedge clk);
 
     // Leave valid high for a line that follows at once, to avoid two writes of it in one step
@@ -185,6 +233,23 @@ module tb_qz_ecc;
     label_q.delete();
   endtask
 
+  // Split raw beats into data words and check bytes
+  function automatic line_data_t raw_words(raw_line_t beats);
+    line_data_t data;
+    for (int k = 0; k < BEATS_PER_LINE; k++) begin
+      data[k*BEAT_DATA_BITS+:BEAT_DATA_BITS] = beats[k*BEAT_BITS+:BEAT_DATA_BITS];
+    end
+    return data;
+  endfunction
+
+  function automatic logic [BEATS_PER_LINE-1:0][BEAT_CHECK_BITS-1:0] raw_checks(raw_line_t beats);
+    logic [BEATS_PER_LINE-1:0][BEAT_CHECK_BITS-1:0] checks;
+    for (int k = 0; k < BEATS_PER_LINE; k++) begin
+      checks[k] = beats[k*BEAT_BITS+BEAT_DATA_BITS+:BEAT_CHECK_BITS];
+    end
+    return checks;
+  endfunction
+
   // Encode one line with the design and queue the model's beats
   task automatic encode_with_design(line_data_t data, bit poison);
     raw_line_t expected;
@@ -195,13 +260,41 @@ module tb_qz_ecc;
     enc_in_valid  <= 1'b1;
     enc_in_second <= 1'b0;
     enc_in_poison <= poison;
+    enc_in_raw    <= 1'b0;
     enc_in_data   <= data[HALF_LINE_BITS-1:0];
+    enc_in_check  <= {next_random(), next_random()};
     @(posedge clk);
     enc_in_second <= 1'b1;
     enc_in_data   <= data[LINE_BITS-1:HALF_LINE_BITS];
+    enc_in_check  <= {next_random(), next_random()};
     @(posedge clk);
     enc_in_valid <= 1'b0;
     repeat (2) @(posedge clk);
+  endtask
+
+  // Pass raw beats through the encoder, with the poison flag set at random to be ignored
+  task automatic send_raw(raw_line_t beats);
+    logic [BEATS_PER_LINE-1:0][BEAT_CHECK_BITS-1:0] checks;
+    line_data_t data;
+    data   = raw_words(beats);
+    checks = raw_checks(beats);
+    enc_expected_q.push_back(beats[PHY_DATA_W-1:0]);
+    enc_expected_q.push_back(beats[LINE_BEAT_BITS-1:PHY_DATA_W]);
+    dec_in_valid  <= 1'b0;
+    enc_in_valid  <= 1'b1;
+    enc_in_second <= 1'b0;
+    enc_in_poison <= next_random() % 2 == 0;
+    enc_in_raw    <= 1'b1;
+    enc_in_data   <= data[HALF_LINE_BITS-1:0];
+    enc_in_check  <= checks[BEATS_PER_CYCLE-1:0];
+    @(posedge clk);
+    enc_in_second <= 1'b1;
+    enc_in_data   <= data[LINE_BITS-1:HALF_LINE_BITS];
+    enc_in_check  <= checks[BEATS_PER_LINE-1:BEATS_PER_CYCLE];
+    @(posedge clk);
+    enc_in_valid <= 1'b0;
+    enc_in_raw   <= 1'b0;
+    repeat (next_random() % 2) @(posedge clk);
   endtask
 
   // Compare decoder output with the model
@@ -405,6 +498,30 @@ module tb_qz_ecc;
     drain();
   endtask
 
+  // Raw beats pass the encoder unchanged, also where they are no codeword
+  task automatic run_raw();
+    raw_line_t line;
+    $display("raw beats through the encoder");
+    send_raw('0);
+    send_raw('1);
+    for (int n = 0; n < 200; n++) begin
+      line = encode_line(random_line());
+      if (n % 2 == 1) begin
+        for (int k = 0; k < BEATS_PER_LINE; k++) begin
+          line[k*BEAT_BITS+:BEAT_BITS] = BEAT_BITS'({next_random(), next_random()});
+        end
+      end
+      send_raw(line);
+    end
+
+    // A normal line right after a raw one is encoded again
+    send_raw('1);
+    encode_with_design(random_line(), 1'b0);
+    send_raw('0);
+    encode_with_design(random_line(), 1'b1);
+    repeat (4) @(posedge clk);
+  endtask
+
   // Reset with lines in the pipeline
   task automatic run_reset();
     raw_line_t line;
@@ -430,23 +547,30 @@ module tb_qz_ecc;
   endtask
 
   initial begin
-    passed        = 0;
-    failed        = 0;
-    reports       = 0;
-    line_count    = 0;
-    rng_state     = SEED;
-    rst_n         = 1'b0;
-    dec_in_valid  = 1'b0;
-    dec_in_first  = 1'b0;
-    dec_in_beats  = '0;
-    dec_in_src    = SRC_HOST;
-    dec_in_idx    = '0;
-    dec_in_mark   = '0;
-    enc_in_valid  = 1'b0;
-    enc_in_second = 1'b0;
-    enc_in_poison = 1'b0;
-    enc_in_data   = '0;
-    enc_last_line = '0;
+    passed                = 0;
+    failed                = 0;
+    reports               = 0;
+    line_count            = 0;
+    known_count           = 0;
+    rng_state             = SEED;
+    rst_n                 = 1'b0;
+    dec_in_valid          = 1'b0;
+    dec_in_first          = 1'b0;
+    dec_in_beats          = '0;
+    dec_in_src            = SRC_HOST;
+    dec_in_idx            = '0;
+    dec_in_rank           = '0;
+    dec_in_mark           = '0;
+    dec_in_known_valid    = '0;
+    dec_in_known_beat     = '0;
+    dec_in_known_syndrome = '0;
+    enc_in_valid          = 1'b0;
+    enc_in_second         = 1'b0;
+    enc_in_poison         = 1'b0;
+    enc_in_raw            = 1'b0;
+    enc_in_data           = '0;
+    enc_in_check          = '0;
+    enc_last_line         = '0;
 
     for (int b = 0; b < BEAT_BITS; b++) begin
       ecc_model_set_column(b, int'(ECC_H_COLS[b]));
@@ -463,10 +587,13 @@ module tb_qz_ecc;
     end
     run_line_verdicts();
     run_poison();
+    run_raw();
     run_reset();
 
     record(enc_expected_q.size() == 0, "encoder lost beats");
-    $display("%0d lines decoded", line_count);
+    $display("%0d lines decoded, %0d of them corrections at a known hard bit", line_count,
+             known_count);
+    record(known_count != 0, "no correction at a known hard bit");
     if (failed != 0) begin
       $display("%0d passed, %0d failed", passed, failed);
       $fatal(1, "ECC unit test failed");

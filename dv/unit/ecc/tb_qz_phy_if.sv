@@ -10,6 +10,7 @@ module tb_qz_phy_if;
   localparam int unsigned SEED = 32'h0bad_f00d;
   localparam int NUM_RANKS = 2;
   localparam int RD_DEPTH = 32;
+  localparam int HARD_BITS = 16;
   localparam int LINE_BEAT_BITS = BEATS_PER_LINE * BEAT_BITS;
   localparam int MAX_REPORTS = 20;
   localparam int TRAFFIC_CYCLES = 3000;
@@ -18,8 +19,10 @@ module tb_qz_phy_if;
   typedef logic [LINE_BEAT_BITS-1:0] raw_line_t;
 
   typedef struct {
-    longint   cycle;
-    wr_data_t data;
+    longint       cycle;
+    bit           rec;
+    wr_data_t     data;
+    rec_wr_data_t rec_data;
   } wr_sched_t;
 
   typedef struct {
@@ -40,6 +43,7 @@ module tb_qz_phy_if;
     logic [BANK_W-1:0]   bank;
     logic [COL_W-1:0]    col;
     logic [ROW_W-1:0]    row;
+    bit                  raw;
     raw_line_t           beats;
   } rd_issue_t;
 
@@ -59,107 +63,125 @@ module tb_qz_phy_if;
     output int err_device
   );
 
-  logic                         clk;
-  logic                         rst_n;
-  longint                       cycle;
+  logic                          clk;
+  logic                          rst_n;
+  longint                        cycle;
 
-  timing_t                      timing;
-  dev_mark_t   [ NUM_RANKS-1:0] dev_mark;
-  logic                         phy_init_done;
-  logic                         init_done;
-  logic                         phy_idle;
-  row_issue_t                   row_issue;
-  col_issue_t                   col_issue;
-  logic                         wr_data_valid;
-  wr_data_t                     wr_data;
-  logic                         rd_credit_ok;
-  logic                         dec_valid;
-  dec_line_t                    dec_line;
-  logic                         log_valid;
-  log_rec_t                     log_rec;
-  logic                         phy_row_valid;
-  logic        [           3:0] phy_row_cmd;
-  logic        [    RANK_W-1:0] phy_row_rank;
-  logic        [      BG_W-1:0] phy_row_bg;
-  logic        [    BANK_W-1:0] phy_row_bank;
-  logic        [     ROW_W-1:0] phy_row_row;
-  logic                         phy_col_valid;
-  logic                         phy_col_wr;
-  logic                         phy_col_ap;
-  logic        [    RANK_W-1:0] phy_col_rank;
-  logic        [      BG_W-1:0] phy_col_bg;
-  logic        [    BANK_W-1:0] phy_col_bank;
-  logic        [     COL_W-1:0] phy_col_col;
-  logic                         phy_wrdata_valid;
-  logic        [PHY_DATA_W-1:0] phy_wrdata;
-  logic                         phy_rddata_valid;
-  logic        [PHY_DATA_W-1:0] phy_rddata;
+  timing_t                       timing;
+  dev_mark_t    [ NUM_RANKS-1:0] dev_mark;
+  logic                          phy_init_done;
+  logic                          init_done;
+  logic                          phy_idle;
+  row_issue_t                    row_issue;
+  col_issue_t                    col_issue;
+  logic                          wr_data_valid;
+  wr_data_t                      wr_data;
+  logic                          rec_wr_data_valid;
+  rec_wr_data_t                  rec_wr_data;
+  line_raw_t                     raw_line;
+  hard_bit_t    [ HARD_BITS-1:0] hard_bits;
+  logic                          rd_credit_ok;
+  logic                          dec_valid;
+  dec_line_t                     dec_line;
+  logic                          log_valid;
+  log_rec_t                      log_rec;
+  logic                          phy_row_valid;
+  logic         [           3:0] phy_row_cmd;
+  logic         [    RANK_W-1:0] phy_row_rank;
+  logic         [      BG_W-1:0] phy_row_bg;
+  logic         [    BANK_W-1:0] phy_row_bank;
+  logic         [     ROW_W-1:0] phy_row_row;
+  logic                          phy_col_valid;
+  logic                          phy_col_wr;
+  logic                          phy_col_ap;
+  logic         [    RANK_W-1:0] phy_col_rank;
+  logic         [      BG_W-1:0] phy_col_bg;
+  logic         [    BANK_W-1:0] phy_col_bank;
+  logic         [     COL_W-1:0] phy_col_col;
+  logic                          phy_wrdata_valid;
+  logic         [PHY_DATA_W-1:0] phy_wrdata;
+  logic                          phy_rddata_valid;
+  logic         [PHY_DATA_W-1:0] phy_rddata;
 
-  int                           passed;
-  int                           failed;
-  int                           reports;
-  int unsigned                  rng_state;
-  int                           rd_latency;
-  int                           outstanding;
-  logic        [     ROW_W-1:0] open_row         [NUM_RANKS*BANKS_PER_RANK];
-  logic                         wr_second_due;
+  int                            passed;
+  int                            failed;
+  int                            reports;
+  int unsigned                   rng_state;
+  int                            rd_latency;
+  int                            outstanding;
+  logic         [     ROW_W-1:0] open_row          [NUM_RANKS*BANKS_PER_RANK];
+  logic                          wr_second_due;
 
-  wr_sched_t                    wr_sched_q       [                       $];
-  wr_due_t                      wr_due_q         [                       $];
-  rd_issue_t                    rd_sent_q        [                       $];
-  rd_issue_t                    rd_port_q        [                       $];
-  rd_return_t                   rd_return_q      [                       $];
-  rd_issue_t                    rd_expect_q      [                       $];
-  longint                       rd_started_q     [                       $];
-  log_rec_t                     log_expect_q     [                       $];
-  row_issue_t                   row_expect;
+  wr_sched_t                     wr_sched_q        [                       $];
+  wr_due_t                       wr_due_q          [                       $];
+  rd_issue_t                     rd_sent_q         [                       $];
+  rd_issue_t                     rd_port_q         [                       $];
+  rd_return_t                    rd_return_q       [                       $];
+  rd_issue_t                     rd_expect_q       [                       $];
+  longint                        rd_started_q      [                       $];
+  log_rec_t                      log_expect_q      [                       $];
+  row_issue_t                    row_expect;
   // The source and index of a column command do not reach the port.
   /* verilator lint_off UNUSEDSIGNAL */
-  col_issue_t                   col_expect;
+  col_issue_t                    col_expect;
   /* verilator lint_on UNUSEDSIGNAL */
-  longint                       rd_last_end;
-  raw_line_t                    stray_beats;
-  logic                         stray_pending;
-  bit                           stray_allowed;
-  int                           stray_seen;
+  longint                        rd_last_end;
+  raw_line_t                     stray_beats;
+  logic                          stray_pending;
+  bit                            stray_allowed;
+  int                            stray_seen;
+  int                            dead_device;
+  int                            mark_changes;
+  bit                            mark_toggle;
+  bit                            rd_first_real;
+  bit                            known_mode;
+  int                            known_seen;
+  int                            rec_outstanding;
+  int                            known_position    [               HARD_BITS];
+  dev_mark_t    [ NUM_RANKS-1:0] mark_first_q      [                       $];
 
   qz_phy_if #(
       .NUM_RANKS(NUM_RANKS),
-      .RD_DEPTH (RD_DEPTH)
+      .RD_DEPTH (RD_DEPTH),
+      .HARD_BITS(HARD_BITS)
   ) u_dut (
-      .i_clk             (clk),
-      .i_rst_n           (rst_n),
-      .i_timing          (timing),
-      .i_dev_mark        (dev_mark),
-      .i_phy_init_done   (phy_init_done),
-      .o_init_done       (init_done),
-      .o_idle            (phy_idle),
-      .i_row_issue       (row_issue),
-      .i_col_issue       (col_issue),
-      .i_wr_data_valid   (wr_data_valid),
-      .i_wr_data         (wr_data),
-      .o_rd_credit_ok    (rd_credit_ok),
-      .o_dec_valid       (dec_valid),
-      .o_dec_line        (dec_line),
-      .o_log_valid       (log_valid),
-      .o_log_rec         (log_rec),
-      .o_phy_row_valid   (phy_row_valid),
-      .o_phy_row_cmd     (phy_row_cmd),
-      .o_phy_row_rank    (phy_row_rank),
-      .o_phy_row_bg      (phy_row_bg),
-      .o_phy_row_bank    (phy_row_bank),
-      .o_phy_row_row     (phy_row_row),
-      .o_phy_col_valid   (phy_col_valid),
-      .o_phy_col_wr      (phy_col_wr),
-      .o_phy_col_ap      (phy_col_ap),
-      .o_phy_col_rank    (phy_col_rank),
-      .o_phy_col_bg      (phy_col_bg),
-      .o_phy_col_bank    (phy_col_bank),
-      .o_phy_col_col     (phy_col_col),
-      .o_phy_wrdata_valid(phy_wrdata_valid),
-      .o_phy_wrdata      (phy_wrdata),
-      .i_phy_rddata_valid(phy_rddata_valid),
-      .i_phy_rddata      (phy_rddata)
+      .i_clk              (clk),
+      .i_rst_n            (rst_n),
+      .i_timing           (timing),
+      .i_dev_mark         (dev_mark),
+      .i_phy_init_done    (phy_init_done),
+      .o_init_done        (init_done),
+      .o_idle             (phy_idle),
+      .i_row_issue        (row_issue),
+      .i_col_issue        (col_issue),
+      .i_wr_data_valid    (wr_data_valid),
+      .i_wr_data          (wr_data),
+      .i_rec_wr_data_valid(rec_wr_data_valid),
+      .i_rec_wr_data      (rec_wr_data),
+      .i_hard_bits        (hard_bits),
+      .o_rd_credit_ok     (rd_credit_ok),
+      .o_dec_valid        (dec_valid),
+      .o_dec_line         (dec_line),
+      .o_raw_line         (raw_line),
+      .o_log_valid        (log_valid),
+      .o_log_rec          (log_rec),
+      .o_phy_row_valid    (phy_row_valid),
+      .o_phy_row_cmd      (phy_row_cmd),
+      .o_phy_row_rank     (phy_row_rank),
+      .o_phy_row_bg       (phy_row_bg),
+      .o_phy_row_bank     (phy_row_bank),
+      .o_phy_row_row      (phy_row_row),
+      .o_phy_col_valid    (phy_col_valid),
+      .o_phy_col_wr       (phy_col_wr),
+      .o_phy_col_ap       (phy_col_ap),
+      .o_phy_col_rank     (phy_col_rank),
+      .o_phy_col_bg       (phy_col_bg),
+      .o_phy_col_bank     (phy_col_bank),
+      .o_phy_col_col      (phy_col_col),
+      .o_phy_wrdata_valid (phy_wrdata_valid),
+      .o_phy_wrdata       (phy_wrdata),
+      .i_phy_rddata_valid (phy_rddata_valid),
+      .i_phy_rddata       (phy_rddata)
   );
 
   initial clk = 1'b0;
@@ -184,6 +206,40 @@ module tb_qz_phy_if;
     return beat * BEAT_BITS + int'(next_random() % BEAT_BITS);
   endfunction
 
+  function automatic dram_addr_t line_addr(rd_issue_t sent);
+    dram_addr_t addr;
+    addr.rank = sent.rank;
+    addr.row  = sent.row;
+    addr.bg   = sent.bg;
+    addr.bank = sent.bank;
+    addr.col  = sent.col;
+    return addr;
+  endfunction
+
+  // Syndrome of one flipped bit of a beat
+  function automatic logic [SYNDROME_W-1:0] bit_syndrome(int position);
+    if (position >= BEAT_DATA_BITS) begin
+      return SYNDROME_W'(1) << (position - BEAT_DATA_BITS);
+    end
+    return SYNDROME_W'(ecc_model_check_bits(1 << position));
+  endfunction
+
+  // Raw beats of a recovery write: a pattern, a codeword line or any bits
+  function automatic raw_line_t random_raw();
+    raw_line_t beats;
+    case (next_random() % 4)
+      0: beats = '0;
+      1: beats = '1;
+      2: beats = encode_line(random_line());
+      default: begin
+        for (int k = 0; k < LINE_BEAT_BITS / 32; k++) begin
+          beats[k*32+:32] = next_random();
+        end
+      end
+    endcase
+    return beats;
+  endfunction
+
   // A read line with a random fault
   function automatic raw_line_t read_line(logic [RANK_W-1:0] rank);
     raw_line_t beats;
@@ -197,10 +253,11 @@ module tb_qz_phy_if;
       beat = int'(next_random() % BEATS_PER_LINE);
       beats ^= LINE_BEAT_BITS'(1) << random_bit(beat);
       beats ^= LINE_BEAT_BITS'(1) << random_bit((beat + 1) % BEATS_PER_LINE);
-    end else if (kind == 8 && dev_mark[rank].valid) begin
+    end else if (kind == 8 && (dev_mark[rank].valid || dead_device >= 0)) begin
+      int device;
+      device = (dead_device >= 0) ? dead_device : int'(dev_mark[rank].device);
       for (int k = 0; k < BEATS_PER_LINE; k++) begin
-        beats[k*BEAT_BITS+int'(dev_mark[rank].device)*DEVICE_BITS+:DEVICE_BITS] =
-            DEVICE_BITS'(next_random());
+        beats[k*BEAT_BITS+device*DEVICE_BITS+:DEVICE_BITS] = DEVICE_BITS'(next_random());
       end
     end
     return beats;
@@ -214,15 +271,21 @@ module tb_qz_phy_if;
     end
   end
 
-  // Write queue model: data two cycles after the take
+  // Write queue and recovery engine models: data two cycles after the take
   always @(posedge clk) begin
+    wr_data_valid     <= 1'b0;
+    wr_data           <= '0;
+    rec_wr_data_valid <= 1'b0;
+    rec_wr_data       <= '0;
     if (wr_sched_q.size() != 0 && wr_sched_q[0].cycle == cycle + 1) begin
-      wr_data_valid <= 1'b1;
-      wr_data       <= wr_sched_q[0].data;
+      if (wr_sched_q[0].rec) begin
+        rec_wr_data_valid <= 1'b1;
+        rec_wr_data       <= wr_sched_q[0].rec_data;
+      end else begin
+        wr_data_valid <= 1'b1;
+        wr_data       <= wr_sched_q[0].data;
+      end
       void'(wr_sched_q.pop_front());
-    end else begin
-      wr_data_valid <= 1'b0;
-      wr_data       <= '0;
     end
   end
 
@@ -230,6 +293,7 @@ module tb_qz_phy_if;
   always @(posedge clk) begin
     phy_rddata_valid <= 1'b0;
     phy_rddata       <= '0;
+    rd_first_real    <= 1'b0;
     if (stray_pending) begin
       phy_rddata_valid <= 1'b1;
       phy_rddata <= (rd_last_end == cycle) ? stray_beats[LINE_BEAT_BITS-1:PHY_DATA_W] :
@@ -238,6 +302,7 @@ module tb_qz_phy_if;
       if (rd_return_q[0].cycle == cycle + 1) begin
         phy_rddata_valid <= 1'b1;
         phy_rddata       <= rd_return_q[0].beats[PHY_DATA_W-1:0];
+        rd_first_real    <= 1'b1;
       end else if (rd_return_q[0].cycle == cycle) begin
         phy_rddata_valid <= 1'b1;
         phy_rddata       <= rd_return_q[0].beats[LINE_BEAT_BITS-1:PHY_DATA_W];
@@ -296,6 +361,46 @@ module tb_qz_phy_if;
     end
   end
 
+  // Decode one line as the specification says, with the mark of its rank
+  function automatic dec_line_t model_line(rd_issue_t sent, dev_mark_t mark);
+    dec_line_t line;
+    bit [LINE_BITS-1:0] data;
+    int verdict;
+    int err_beat;
+    int err_syndrome;
+    int err_device;
+    ecc_model_decode(sent.beats, int'(mark.valid), int'(mark.device), data, verdict, err_beat,
+                     err_syndrome, err_device);
+    line              = '0;
+    line.src          = sent.src;
+    line.idx          = sent.idx;
+    line.rank         = sent.rank;
+    line.erasure      = mark.valid;
+    line.verdict      = verdict_e'(verdict[1:0]);
+    line.err_beat     = BEAT_IDX_W'(err_beat);
+    line.err_syndrome = SYNDROME_W'(err_syndrome);
+    line.err_device   = DEVICE_W'(err_device);
+    line.data         = data;
+    if (line.verdict == VERDICT_CORRECTED && !mark.valid) begin
+      for (int e = 0; e < HARD_BITS; e++) begin
+        if (hard_bits[e].valid && hard_bits[e].addr == line_addr(
+                sent
+            ) && hard_bits[e].beat == line.err_beat &&
+                hard_bits[e].syndrome == line.err_syndrome) begin
+          line.known_bit = 1'b1;
+        end
+      end
+    end
+    return line;
+  endfunction
+
+  // Note the marks in the first data cycle of each returned line
+  always @(posedge clk) begin
+    if (phy_rddata_valid && rd_first_real) begin
+      mark_first_q.push_back(dev_mark);
+    end
+  end
+
   // Check decoded lines against the model, in command order
   always @(posedge clk) begin
     if (rst_n) begin
@@ -314,24 +419,42 @@ module tb_qz_phy_if;
           record(1'b0, "decoded line without a read");
         end else begin
           rd_issue_t sent;
-          bit [LINE_BITS-1:0] data;
-          int verdict;
-          int err_beat;
-          int err_syndrome;
-          int err_device;
-          dev_mark_t mark;
+          dec_line_t expected;
+          dev_mark_t [NUM_RANKS-1:0] marks;
           sent = rd_expect_q.pop_front();
-          mark = dev_mark[sent.rank];
-          ecc_model_decode(sent.beats, int'(mark.valid), int'(mark.device), data, verdict, err_beat,
-                           err_syndrome, err_device);
-          record(dec_line.src == sent.src && dec_line.idx == sent.idx, "decoded line routing");
-          record(
-              int'(dec_line.verdict) == verdict && int'(dec_line.err_beat) == err_beat &&
-                 int'(dec_line.err_syndrome) == err_syndrome &&
-                 int'(dec_line.err_device) == err_device && dec_line.data == data,
-              $sformatf("decoded line, verdict %s, model %0d", dec_line.verdict.name(), verdict));
-          if (dec_line.verdict != VERDICT_CLEAN) begin
+          if (mark_first_q.size() == 0) begin
+            record(1'b0, "decoded line before its data returned");
+            marks = dev_mark;
+          end else begin
+            marks = mark_first_q.pop_front();
+          end
+
+          // The mark of the first data cycle holds for the whole line
+          expected = model_line(sent, marks[sent.rank]);
+          record(dec_line.src == sent.src && dec_line.idx == sent.idx && dec_line.rank == sent.rank,
+                 "decoded line routing");
+          record(dec_line == expected, $sformatf(
+                 "decoded line, verdict %s erasure %0b known %0b, model %s erasure %0b known %0b",
+                 dec_line.verdict.name(),
+                 dec_line.erasure,
+                 dec_line.known_bit,
+                 expected.verdict.name(),
+                 expected.erasure,
+                 expected.known_bit
+                 ));
+          if (marks[sent.rank] != dev_mark[sent.rank]) begin
+            mark_changes++;
+          end
+          if (expected.known_bit) begin
+            known_seen++;
+          end
+          if (sent.src == SRC_RECOVERY) begin
+            record(raw_line == sent.beats, "raw line of a recovery read");
+            rec_outstanding--;
+          end
+          if (dec_line.verdict != VERDICT_CLEAN && !sent.raw) begin
             log_rec_t expected;
+            expected          = '0;
             expected.rank     = sent.rank;
             expected.device   = dec_line.err_device;
             expected.beat     = dec_line.err_beat;
@@ -384,8 +507,10 @@ module tb_qz_phy_if;
     for (int n = 0; n < cycles; n++) begin
       row_issue_t row;
       col_issue_t col;
-      row = '{cmd: ROW_NOP, default: '0};
-      col = '0;
+      int entry;
+      row   = '{cmd: ROW_NOP, default: '0};
+      col   = '0;
+      entry = -1;
       if (col_gap == 0 && (next_random() % 4) != 0) begin
         col.valid = 1'b1;
         col.cmd   = (int'(next_random() % 100) < rd_percent) ? COL_RD : COL_WR;
@@ -396,8 +521,22 @@ module tb_qz_phy_if;
         col.col   = COL_W'(next_random());
         col.src   = src_e'(next_random() % 4);
         col.idx   = WQ_IDX_W'(next_random());
+        col.raw   = col.src == SRC_RECOVERY && next_random() % 2 == 0;
+        if (known_mode && next_random() % 5 != 0) begin
+          entry    = int'(next_random() % HARD_BITS);
+          col.rank = hard_bits[entry].addr.rank;
+          col.bg   = hard_bits[entry].addr.bg;
+          col.bank = hard_bits[entry].addr.bank;
+          col.col  = hard_bits[entry].addr.col;
+        end
         if (col.cmd == COL_RD && !rd_credit_ok) begin
           col.valid = 1'b0;
+        end
+
+        // The recovery engine keeps one read outstanding
+        if (col.cmd == COL_RD && col.src == SRC_RECOVERY && rec_outstanding != 0) begin
+          col.src = SRC_SCRUB;
+          col.raw = 1'b0;
         end
       end
       if (next_random() % 3 == 0) begin
@@ -409,6 +548,9 @@ module tb_qz_phy_if;
         if (col.valid && row.rank == col.rank && row.bg == col.bg && row.bank == col.bank) begin
           row.bank = row.bank + 1'b1;
         end
+        if (known_mode && row.cmd == ROW_ACT) begin
+          row.cmd = ROW_NOP;
+        end
       end
 
       if (row.cmd == ROW_ACT) begin
@@ -416,13 +558,21 @@ module tb_qz_phy_if;
       end
       if (col.valid) begin
         col_gap = 1;
-        if (col.cmd == COL_WR) begin
+        if (col.cmd == COL_WR && col.src == SRC_RECOVERY) begin
+          rec_wr_data_t data;
+          data.raw   = col.raw;
+          data.beats = random_raw();
+          wr_sched_q.push_back('{cycle: cycle + 3, rec: 1'b1, data: '0, rec_data: data});
+          wr_due_q.push_back('{cycle: cycle + 2 + longint'(timing.wl),
+                             beats: col.raw ? data.beats : encode_line(data.beats[LINE_BITS-1:0])
+                             });
+        end else if (col.cmd == COL_WR) begin
           wr_data_t data;
           bit poison;
           poison      = next_random() % 8 == 0;
           data.poison = poison;
           data.data   = random_line();
-          wr_sched_q.push_back('{cycle: cycle + 3, data: data});
+          wr_sched_q.push_back('{cycle: cycle + 3, rec: 1'b0, data: data, rec_data: '0});
           wr_due_q.push_back('{cycle: cycle + 2 + longint'(timing.wl),
                              beats: encode_line(poison ? poison_line() : data.data)});
         end else begin
@@ -434,11 +584,20 @@ module tb_qz_phy_if;
           sent.bank  = col.bank;
           sent.col   = col.col;
           sent.row   = open_row[{col.rank, col.bg, col.bank}];
+          sent.raw   = col.raw;
           sent.beats = read_line(col.rank);
+          rec_outstanding += int'(col.src == SRC_RECOVERY);
+          if (entry >= 0 && next_random() % 2 == 0) begin
+            sent.beats = encode_line(random_line());
+            sent.beats[int'(hard_bits[entry].beat)*BEAT_BITS+known_position[entry]] ^= 1'b1;
+          end
           rd_sent_q.push_back(sent);
         end
       end else begin
         col_gap = 0;
+      end
+      if (mark_toggle && next_random() % 8 == 0) begin
+        dev_mark[1] <= dev_mark[1].valid ? '0 : '{valid: 1'b1, device: DEVICE_W'(dead_device)};
       end
       issue(row, col);
     end
@@ -462,7 +621,8 @@ module tb_qz_phy_if;
     rd_expect_q.delete();
     rd_started_q.delete();
     log_expect_q.delete();
-    outstanding   = 0;
+    rec_outstanding = 0;
+    outstanding = 0;
     stray_allowed = 1;
     idle(2);
     rst_n <= 1'b1;
@@ -473,6 +633,7 @@ module tb_qz_phy_if;
       idle(1);
     end
     idle(8);
+    mark_first_q.delete();
     record(stray_seen != 0, "old read data not reported as stray");
     stray_allowed = 0;
     rd_latency = 6;
@@ -497,6 +658,50 @@ module tb_qz_phy_if;
     record(log_expect_q.size() == 0, "stray data not reported");
   endtask
 
+  // Corrections that match the known hard single-bit faults, and some that do not
+  task automatic run_known();
+    $display("known hard single-bit faults");
+    for (int e = 0; e < HARD_BITS; e++) begin
+      int bank;
+      bank = int'(next_random() % (NUM_RANKS * BANKS_PER_RANK));
+      if (e % 4 == 3) begin
+        hard_bits[e].addr = hard_bits[e-1].addr;
+      end else begin
+        {hard_bits[e].addr.rank, hard_bits[e].addr.bg, hard_bits[e].addr.bank} = BANK_IDX_W'(bank);
+        hard_bits[e].addr.row = open_row[bank];
+        hard_bits[e].addr.col = COL_W'(next_random());
+      end
+      known_position[e]     = int'(next_random() % BEAT_BITS);
+      hard_bits[e].valid    = e != 5;
+      hard_bits[e].beat     = BEAT_IDX_W'(next_random());
+      hard_bits[e].syndrome = bit_syndrome(known_position[e]);
+    end
+    known_seen = 0;
+    known_mode = 1'b1;
+    run_traffic(TRAFFIC_CYCLES, 80);
+    known_mode = 1'b0;
+    hard_bits  = '0;
+    $display("%0d corrections matched a known fault", known_seen);
+    record(known_seen != 0, "no correction matched a known fault");
+  endtask
+
+  // Mark and unmark a device while reads are in flight
+  task automatic run_mark_in_flight();
+    $display("device 3 of rank 1 marked and unmarked with reads in flight");
+    dead_device  = 3;
+    rd_latency   = 12;
+    mark_toggle  = 1'b1;
+    mark_changes = 0;
+    run_traffic(TRAFFIC_CYCLES, 80);
+    mark_toggle = 1'b0;
+    dead_device = -1;
+    rd_latency  = 6;
+    dev_mark <= '0;
+    idle(2);
+    $display("%0d lines returned across a mark change", mark_changes);
+    record(mark_changes != 0, "no line returned across a mark change");
+  endtask
+
   // Fill the read FIFO with the PHY slow to return
   task automatic run_credit();
     $display("read credit with a slow PHY");
@@ -506,25 +711,33 @@ module tb_qz_phy_if;
   endtask
 
   initial begin
-    passed        = 0;
-    failed        = 0;
-    reports       = 0;
-    rng_state     = SEED;
-    rd_latency    = 6;
-    outstanding   = 0;
-    rd_last_end   = 0;
-    stray_pending = 1'b0;
-    stray_allowed = 1'b0;
-    stray_seen    = 0;
-    rst_n         = 1'b0;
-    timing        = '0;
-    timing.wl     = 8'd5;
-    dev_mark      = '0;
-    phy_init_done = 1'b0;
-    row_issue     = '{cmd: ROW_NOP, default: '0};
-    col_issue     = '0;
-    row_expect    = '{cmd: ROW_NOP, default: '0};
-    col_expect    = '0;
+    passed          = 0;
+    failed          = 0;
+    reports         = 0;
+    rng_state       = SEED;
+    rd_latency      = 6;
+    outstanding     = 0;
+    rd_last_end     = 0;
+    stray_pending   = 1'b0;
+    stray_allowed   = 1'b0;
+    stray_seen      = 0;
+    dead_device     = -1;
+    mark_changes    = 0;
+    mark_toggle     = 1'b0;
+    rd_first_real   = 1'b0;
+    known_mode      = 1'b0;
+    known_seen      = 0;
+    rec_outstanding = 0;
+    hard_bits       = '0;
+    rst_n           = 1'b0;
+    timing          = '0;
+    timing.wl       = 8'd5;
+    dev_mark        = '0;
+    phy_init_done   = 1'b0;
+    row_issue       = '{cmd: ROW_NOP, default: '0};
+    col_issue       = '0;
+    row_expect      = '{cmd: ROW_NOP, default: '0};
+    col_expect      = '0;
     for (int b = 0; b < BEAT_BITS; b++) begin
       ecc_model_set_column(b, int'(ECC_H_COLS[b]));
     end
@@ -562,6 +775,8 @@ module tb_qz_phy_if;
     run_traffic(TRAFFIC_CYCLES, 70);
     dev_mark[1] = '0;
 
+    run_mark_in_flight();
+    run_known();
     run_credit();
     run_reset();
     run_stray();
