@@ -31,6 +31,9 @@
 #define QZ_DMC_CTRL_START_MODE_MASK            0x00000002u
 #define QZ_DMC_CTRL_START_MODE_INIT            0u
 #define QZ_DMC_CTRL_START_MODE_RESUME          1u
+/* Bit 2s + r of AWAKE_RANKS: in the resume mode, subchannel s, rank r gets no SRX */
+#define QZ_DMC_CTRL_AWAKE_RANKS_SHIFT          4u
+#define QZ_DMC_CTRL_AWAKE_RANKS_MASK           0x000000F0u
 
 /* STATUS */
 #define QZ_DMC_STATUS                          0x00Cu
