@@ -63,7 +63,16 @@ module qz_rq
     input  dec_line_t i_dec_line,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic      o_ret_valid,
-    output rd_ret_t   o_ret
+    output rd_ret_t   o_ret,
+
+    // Isolations and drain mode
+    input  logic        i_iso_busy,
+    output logic        o_iso_req_valid,
+    input  logic        i_iso_req_ready,
+    output iso_req_t    o_iso_req,
+    input  line_bcast_t i_iso_done,
+    input  line_bcast_t i_blk,
+    input  logic        i_drain
 );
 
   localparam int DEPTH = RQ_DEPTH;
@@ -75,6 +84,9 @@ module qz_rq
   localparam int PICK_ROW = 1;
   localparam int PICK_FWD = 2;
   localparam int PICKS = 3;
+  // A read waits at most twice for an isolation after an uncorrectable pair
+  localparam int WAITS_W = 2;
+  localparam logic [WAITS_W-1:0] MAX_WAITS = 2'd2;
 
   typedef logic [IDX_W-1:0] tag_t;
   typedef logic [WQ_IDX_W-1:0] slot_t;
@@ -99,6 +111,15 @@ module qz_rq
   logic       [      DEPTH-1:0]            pending_nxt;
   logic       [      DEPTH-1:0]            retried_r;
   logic       [      DEPTH-1:0]            retried_nxt;
+  logic       [      DEPTH-1:0]            waiting_r;
+  logic       [      DEPTH-1:0]            waiting_nxt;
+  logic       [      DEPTH-1:0]            verified_r;
+  logic       [      DEPTH-1:0]            verified_nxt;
+  logic       [      DEPTH-1:0]            blk_hit_r;
+  logic       [      DEPTH-1:0]            blk_hit_nxt;
+  logic       [      DEPTH-1:0]            done_hit;
+  logic       [    WAITS_W-1:0]            waits_r        [DEPTH];
+  logic       [    WAITS_W-1:0]            waits_nxt      [DEPTH];
   wait_t                                   wait_r         [DEPTH];
   wait_t                                   wait_nxt       [DEPTH];
   slot_t                                   fwd_slot_r     [DEPTH];
@@ -147,14 +168,27 @@ module qz_rq
   tag_t                                    dec_tag;
   logic                                    dec_bad;
   logic                                    dec_retry;
+  logic                                    dec_pair;
+  logic                                    dec_provisional;
+  logic                                    dec_pair_wait;
+  logic                                    dec_wait;
+  logic                                    dec_again;
+  logic                                    dec_ask;
   logic                                    dec_deliver;
   logic                                    ret_valid_nxt;
   rd_ret_t                                 ret_nxt;
   logic                                    ret_valid_r;
   rd_ret_t                                 ret_r;
 
+  // Isolation requests
+  logic                                    iso_req_valid_r;
+  iso_req_t                                iso_req_r;
+  logic                                    iso_req_free;
+  logic                                    iso_load;
+
   // Status
   logic       [QUEUE_CNT_W-1:0]            dram_pending_r;
+  logic       [QUEUE_CNT_W-1:0]            waiting_cnt_r;
   logic                                    starved_r;
 
   // The reorder buffer hands out a tag only when its slot is free
@@ -172,10 +206,30 @@ module qz_rq
       hit_eff[e]     = row_hit[e] && bank_open[e];
       urgent[e]      = wait_r[e] > i_sched_cfg.starve_cap;
       hit_pending[e] = pending_r[e] && hit_eff[e];
+      done_hit[e]    = i_iso_done.valid && addr_r[e] == i_iso_done.addr;
     end
   end
 
-  qz_wq_row_hit #(
+  // Mark entries of the blocked line a cycle after the block appears; the
+  // scheduler refuses their RD exactly in the first cycle
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      blk_hit_nxt[e] = i_blk.valid && addr_r[e] == i_blk.addr;
+    end
+    if (insert) begin
+      blk_hit_nxt[insert_tag] = i_blk.valid && i_rd_line.addr == i_blk.addr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_hit_r <= '0;
+    end else begin
+      blk_hit_r <= blk_hit_nxt;
+    end
+  end
+
+  qz_row_hit #(
       .ENTRIES(DEPTH)
   ) u_row_hit (
       .i_clk            (i_clk),
@@ -193,9 +247,9 @@ module qz_rq
   // Eligibility of each pick; the registered candidate sits out one pick
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      pick_req[PICK_COL][e] = hit_pending[e] && i_can_rd[bank[e]]
+      pick_req[PICK_COL][e] = hit_pending[e] && i_can_rd[bank[e]] && !blk_hit_r[e] && !i_drain
           && !(col_cand_r.valid && col_cand_r.idx == tag_t'(e));
-      pick_req[PICK_ROW][e] = pending_r[e] && !hit_eff[e]
+      pick_req[PICK_ROW][e] = pending_r[e] && !hit_eff[e] && !i_drain
           && (bank_open[e] ? i_can_pre[bank[e]] && (!i_bank_has_hit[bank[e]] || urgent[e])
               : i_can_act[bank[e]])
           && !(row_cand_r.valid && row_cand_r.idx == tag_t'(e));
@@ -203,7 +257,7 @@ module qz_rq
     end
   end
 
-  qz_wq_age_matrix #(
+  qz_age_matrix #(
       .ENTRIES(DEPTH),
       .PICKS  (PICKS)
   ) u_age (
@@ -271,10 +325,10 @@ module qz_rq
   always_comb begin
     o_rd_col_cand = col_cand_r;
     o_rd_col_cand.valid = col_cand_r.valid && pending_r[col_cand_r.idx]
-        && row_hit[col_cand_r.idx] && col_cand_open;
+        && row_hit[col_cand_r.idx] && col_cand_open && !blk_hit_r[col_cand_r.idx] && !i_drain;
     o_rd_col_cand.urgent = urgent[col_cand_r.idx];
     o_rd_row_cand = row_cand_r;
-    o_rd_row_cand.valid  = row_cand_r.valid && pending_r[row_cand_r.idx]
+    o_rd_row_cand.valid  = row_cand_r.valid && pending_r[row_cand_r.idx] && !i_drain
         && !(row_hit[row_cand_r.idx] && row_cand_open)
         && (row_cand_r.cmd == ROW_PRE) == row_cand_open;
     o_rd_row_cand.urgent = urgent[row_cand_r.idx];
@@ -329,12 +383,49 @@ module qz_rq
 
   assign {skid_tag, skid_poison, skid_data} = skid_head;
 
-  // Retry a first uncorrectable line; return the rest, with poison when still bad
+  // Retry a first uncorrectable line
   assign dec_host = i_dec_valid && i_dec_line.src == SRC_HOST;
   assign dec_tag = i_dec_line.idx;
   assign dec_bad = i_dec_line.verdict == VERDICT_UNCORR || i_dec_line.verdict == VERDICT_POISON;
   assign dec_retry = dec_host && i_dec_line.verdict == VERDICT_UNCORR && !retried_r[dec_tag];
-  assign dec_deliver = dec_host && !dec_retry;
+  assign dec_pair = dec_host && i_dec_line.verdict == VERDICT_UNCORR && retried_r[dec_tag];
+
+  // Hold a provisional correction, and an uncorrectable pair while an
+  // isolation runs, until an isolation ends
+  assign dec_provisional = dec_host && i_dec_line.verdict == VERDICT_CORRECTED
+      && !i_dec_line.erasure && !i_dec_line.known_bit && !verified_r[dec_tag];
+  assign dec_pair_wait = dec_pair && i_iso_busy && waits_r[dec_tag] != MAX_WAITS;
+  assign dec_wait = dec_provisional || dec_pair_wait;
+  assign dec_ask = dec_provisional || (dec_pair && !i_iso_busy);
+  assign dec_deliver = dec_host && !dec_retry && !dec_wait;
+
+  // A wait that starts in the cycle of an isolation end would miss it, so the
+  // entry is read again at once
+  assign dec_again = dec_wait && i_iso_done.valid;
+
+  // Load the request register only when it is free; a refused read still waits
+  assign iso_req_free = !iso_req_valid_r || i_iso_req_ready;
+  assign iso_load = dec_ask && iso_req_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iso_req_valid_r <= 1'b0;
+    end else if (iso_req_free) begin
+      iso_req_valid_r <= iso_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (iso_load) begin
+      iso_req_r.addr <= addr_r[dec_tag];
+      iso_req_r.src  <= ISO_SRC_HOST;
+    end
+  end
+
+  assign o_iso_req_valid = iso_req_valid_r;
+  assign o_iso_req       = iso_req_r;
+
+  // Return the rest, with poison when still bad
 
   // DRAM lines have the return port; forwards fill the cycles between them
   assign skid_pop = skid_valid && !dec_deliver;
@@ -376,8 +467,11 @@ module qz_rq
     fwd_sent_nxt = fwd_sent_r;
     pending_nxt  = pending_r;
     retried_nxt  = retried_r;
+    waiting_nxt  = waiting_r;
+    verified_nxt = verified_r;
     for (int e = 0; e < DEPTH; e++) begin
-      wait_nxt[e] = wait_r[e];
+      waits_nxt[e] = waits_r[e];
+      wait_nxt[e]  = wait_r[e];
       if (valid_r[e] && !(&wait_r[e])) begin
         wait_nxt[e] = wait_r[e] + 1'b1;
       end
@@ -394,6 +488,9 @@ module qz_rq
       fwd_sent_nxt[insert_tag] = 1'b0;
       pending_nxt[insert_tag]  = !i_lookup_hit;
       retried_nxt[insert_tag]  = 1'b0;
+      waiting_nxt[insert_tag]  = 1'b0;
+      verified_nxt[insert_tag] = 1'b0;
+      waits_nxt[insert_tag]    = '0;
       wait_nxt[insert_tag]     = '0;
     end
 
@@ -404,6 +501,28 @@ module qz_rq
     if (dec_retry) begin
       pending_nxt[dec_tag] = 1'b1;
       retried_nxt[dec_tag] = 1'b1;
+    end
+
+    // Make every waiting entry a first read at the end of an isolation, and
+    // verify those of its line
+    if (i_iso_done.valid) begin
+      pending_nxt  |= waiting_r;
+      retried_nxt  &= ~waiting_r;
+      verified_nxt |= waiting_r & done_hit;
+      waiting_nxt  = '0;
+    end
+
+    if (dec_wait) begin
+      if (dec_pair_wait) begin
+        waits_nxt[dec_tag] = waits_r[dec_tag] + 1'b1;
+      end
+      if (dec_again) begin
+        pending_nxt[dec_tag]  = 1'b1;
+        retried_nxt[dec_tag]  = 1'b0;
+        verified_nxt[dec_tag] = verified_r[dec_tag] || done_hit[dec_tag];
+      end else begin
+        waiting_nxt[dec_tag] = 1'b1;
+      end
     end
 
     if (fwd_load) begin
@@ -418,8 +537,11 @@ module qz_rq
       fwd_sent_r <= '0;
       pending_r  <= '0;
       retried_r  <= '0;
+      waiting_r  <= '0;
+      verified_r <= '0;
       for (int e = 0; e < DEPTH; e++) begin
-        wait_r[e] <= '0;
+        wait_r[e]  <= '0;
+        waits_r[e] <= '0;
       end
     end else begin
       valid_r    <= valid_nxt;
@@ -427,7 +549,10 @@ module qz_rq
       fwd_sent_r <= fwd_sent_nxt;
       pending_r  <= pending_nxt;
       retried_r  <= retried_nxt;
+      waiting_r  <= waiting_nxt;
+      verified_r <= verified_nxt;
       wait_r     <= wait_nxt;
+      waits_r    <= waits_nxt;
     end
   end
 
@@ -439,14 +564,21 @@ module qz_rq
     end
   end
 
-  // Status
+  // Count DRAM-bound and waiting entries; waiting ones are not DRAM-bound
+  logic [QUEUE_CNT_W-1:0] released;
+
+  assign released = i_iso_done.valid ? waiting_cnt_r : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dram_pending_r <= '0;
+      waiting_cnt_r  <= '0;
       starved_r      <= 1'b0;
     end else begin
       dram_pending_r <= dram_pending_r + QUEUE_CNT_W'(insert && !i_lookup_hit)
-          + QUEUE_CNT_W'(dec_retry) - QUEUE_CNT_W'(i_rd_col_take);
+          + QUEUE_CNT_W'(dec_retry) + QUEUE_CNT_W'(dec_again) + released
+          - QUEUE_CNT_W'(i_rd_col_take);
+      waiting_cnt_r <= waiting_cnt_r - released + QUEUE_CNT_W'(dec_wait && !dec_again);
       starved_r <= |(pending_r & urgent);
     end
   end
@@ -455,7 +587,7 @@ module qz_rq
   assign o_starved      = starved_r;
   assign o_empty        = !(|valid_r) && !ret_valid_r;
 
-  qz_wq_bank_hits #(
+  qz_bank_hits #(
       .ENTRIES(DEPTH)
   ) u_bank_hits (
       .i_hit  (hit_pending),
@@ -511,7 +643,8 @@ module qz_rq
 
   a_dec_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_host |-> valid_r[dec_tag] && !fwd_r[dec_tag] && !pending_r[dec_tag])
+      dec_host |-> valid_r[dec_tag] && !fwd_r[dec_tag] && !pending_r[dec_tag]
+          && !waiting_r[dec_tag])
   else $error("DRAM line for an entry with no read out");
 
   a_ret_owner :
@@ -537,6 +670,49 @@ module qz_rq
   a_pending_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & ~valid_r) == '0)
   else $error("pending flag on a free entry");
+
+  // Waiting reads and isolation requests
+  a_waiting_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(waiting_cnt_r) == $countones(
+      waiting_r
+  ))
+  else $error("waiting count differs from the waiting entries");
+
+  a_waiting_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (waiting_r & ~(valid_r & ~pending_r & ~fwd_r)) == '0)
+  else $error("waiting flag on a free, pending or forwarded entry");
+
+  a_waits_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_host |-> waits_r[dec_tag] <= MAX_WAITS)
+  else $error("read waited more than twice after uncorrectable pairs");
+
+  a_no_release_provisional :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_deliver && i_dec_line.verdict == VERDICT_CORRECTED |-> i_dec_line.erasure
+          || i_dec_line.known_bit || verified_r[dec_tag])
+  else $error("provisional correction released");
+
+  a_iso_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_iso_req_valid && !i_iso_req_ready |=> o_iso_req_valid && $stable(
+      o_iso_req
+  ))
+  else $error("isolation request changed before it was taken");
+
+  a_blk_no_rd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(
+      i_blk.valid
+  ) && i_blk.valid && $stable(
+      i_blk.addr
+  ) && o_rd_col_cand.valid |-> o_rd_col_cand.addr != i_blk.addr)
+  else $error("RD candidate on a blocked line");
+
+  a_drain_no_dram :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drain |-> !o_rd_col_cand.valid && !o_rd_row_cand.valid)
+  else $error("DRAM-bound candidate in drain mode");
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module qz_subch
     input sched_cfg_t                         i_sched_cfg,
     input logic                               i_enable,
     input start_mode_e                        i_start_mode,
+    input logic        [       NUM_RANKS-1:0] i_awake_ranks,
     input logic                               i_phy_init_done,
     input dev_mark_t   [       NUM_RANKS-1:0] i_dev_mark,
     input rh_cfg_t                            i_rh_cfg,
@@ -180,7 +181,16 @@ module qz_subch
       .i_dec_valid      (dec_valid),
       .i_dec_line       (dec_line),
       .o_ret_valid      (o_ret_valid),
-      .o_ret            (o_ret)
+      .o_ret            (o_ret),
+      .i_iso_busy       (1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_iso_req_valid  (),
+      .i_iso_req_ready  (1'b0),
+      .o_iso_req        (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_iso_done       ('0),
+      .i_blk            ('0),
+      .i_drain          (1'b0)
   );
 
   // Write queue
@@ -227,7 +237,14 @@ module qz_subch
       .o_aged           (wq_aged),
       .o_hit_any        (wq_hit_any),
       .o_hit_multi      (wq_hit_multi),
-      .o_empty          (wq_empty)
+      .o_empty          (wq_empty),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_iso_req_valid  (),
+      .i_iso_req_ready  (1'b0),
+      .o_iso_req        (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .i_iso_done       ('0),
+      .i_blk            ('0)
   );
 
   // Scheduler with bank timing and refresh
@@ -278,45 +295,45 @@ module qz_subch
   qz_phy_if #(
       .NUM_RANKS(NUM_RANKS)
   ) u_phy_if (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_timing          (i_timing),
-      .i_dev_mark        (i_dev_mark),
-      .i_phy_init_done   (i_phy_init_done),
-      .o_init_done       (init_done),
-      .o_idle            (phy_idle),
-      .i_row_issue       (row_issue),
-      .i_col_issue       (col_issue),
-      .i_wr_data_valid   (wr_data_valid),
-      .i_wr_data         (wr_data),
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_timing           (i_timing),
+      .i_dev_mark         (i_dev_mark),
+      .i_phy_init_done    (i_phy_init_done),
+      .o_init_done        (init_done),
+      .o_idle             (phy_idle),
+      .i_row_issue        (row_issue),
+      .i_col_issue        (col_issue),
+      .i_wr_data_valid    (wr_data_valid),
+      .i_wr_data          (wr_data),
       .i_rec_wr_data_valid(1'b0),
-      .i_rec_wr_data     ('0),
-      .i_hard_bits       ('0),
-      .o_rd_credit_ok    (rd_credit_ok),
-      .o_dec_valid       (dec_valid),
-      .o_dec_line        (dec_line),
+      .i_rec_wr_data      ('0),
+      .i_hard_bits        ('0),
+      .o_rd_credit_ok     (rd_credit_ok),
+      .o_dec_valid        (dec_valid),
+      .o_dec_line         (dec_line),
       /* verilator lint_off PINCONNECTEMPTY */
-      .o_raw_line        (),
+      .o_raw_line         (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .o_log_valid       (o_log_valid[0]),
-      .o_log_rec         (o_log_rec[0]),
-      .o_phy_row_valid   (o_phy_row_valid),
-      .o_phy_row_cmd     (o_phy_row_cmd),
-      .o_phy_row_rank    (o_phy_row_rank),
-      .o_phy_row_bg      (o_phy_row_bg),
-      .o_phy_row_bank    (o_phy_row_bank),
-      .o_phy_row_row     (o_phy_row_row),
-      .o_phy_col_valid   (o_phy_col_valid),
-      .o_phy_col_wr      (o_phy_col_wr),
-      .o_phy_col_ap      (o_phy_col_ap),
-      .o_phy_col_rank    (o_phy_col_rank),
-      .o_phy_col_bg      (o_phy_col_bg),
-      .o_phy_col_bank    (o_phy_col_bank),
-      .o_phy_col_col     (o_phy_col_col),
-      .o_phy_wrdata_valid(o_phy_wrdata_valid),
-      .o_phy_wrdata      (o_phy_wrdata),
-      .i_phy_rddata_valid(i_phy_rddata_valid),
-      .i_phy_rddata      (i_phy_rddata)
+      .o_log_valid        (o_log_valid[0]),
+      .o_log_rec          (o_log_rec[0]),
+      .o_phy_row_valid    (o_phy_row_valid),
+      .o_phy_row_cmd      (o_phy_row_cmd),
+      .o_phy_row_rank     (o_phy_row_rank),
+      .o_phy_row_bg       (o_phy_row_bg),
+      .o_phy_row_bank     (o_phy_row_bank),
+      .o_phy_row_row      (o_phy_row_row),
+      .o_phy_col_valid    (o_phy_col_valid),
+      .o_phy_col_wr       (o_phy_col_wr),
+      .o_phy_col_ap       (o_phy_col_ap),
+      .o_phy_col_rank     (o_phy_col_rank),
+      .o_phy_col_bg       (o_phy_col_bg),
+      .o_phy_col_bank     (o_phy_col_bank),
+      .o_phy_col_col      (o_phy_col_col),
+      .o_phy_wrdata_valid (o_phy_wrdata_valid),
+      .o_phy_wrdata       (o_phy_wrdata),
+      .i_phy_rddata_valid (i_phy_rddata_valid),
+      .i_phy_rddata       (i_phy_rddata)
   );
 
   // Records of the recovery engine, the scrubber and the tracker
@@ -359,8 +376,15 @@ module qz_subch
   // Settings of the units above, not yet connected
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_settings;
-  assign unused_settings = ^{i_rh_cfg, i_pd_idle, i_scrub_interval, i_capacity_mib, i_drain,
-                             i_drain_idle};
+  assign unused_settings = ^{
+          i_awake_ranks,
+          i_rh_cfg,
+          i_pd_idle,
+          i_scrub_interval,
+          i_capacity_mib,
+          i_drain,
+          i_drain_idle
+      };
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign o_wq_empty = wq_empty;

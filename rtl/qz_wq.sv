@@ -67,7 +67,14 @@ module qz_wq
     output logic                    o_aged,
     output logic [NUM_BANK_IDX-1:0] o_hit_any,
     output logic [NUM_BANK_IDX-1:0] o_hit_multi,
-    output logic                    o_empty
+    output logic                    o_empty,
+
+    // Isolations
+    output logic        o_iso_req_valid,
+    input  logic        i_iso_req_ready,
+    output iso_req_t    o_iso_req,
+    input  line_bcast_t i_iso_done,
+    input  line_bcast_t i_blk
 );
 
   localparam int DEPTH = WQ_DEPTH;
@@ -75,7 +82,7 @@ module qz_wq
   // A slot can hold one pending forward per read-queue entry
   localparam int FWD_CNT_W = TAG_W + 1;
   localparam int FILL_DEPTH = 2;
-  localparam int FILL_W = IDX_W + $bits(verdict_e) + LINE_BITS;
+  localparam int FILL_W = IDX_W + 1 + LINE_BITS;
   localparam int PICK_WR = 0;
   localparam int PICK_RMW = 1;
   localparam int PICK_ROW = 2;
@@ -114,6 +121,13 @@ module qz_wq
   logic       [      DEPTH-1:0]            rmw_out_nxt;
   logic       [      DEPTH-1:0]            rmw_retry_r;
   logic       [      DEPTH-1:0]            rmw_retry_nxt;
+  logic       [      DEPTH-1:0]            rmw_wait_r;
+  logic       [      DEPTH-1:0]            rmw_wait_nxt;
+  logic       [      DEPTH-1:0]            verified_r;
+  logic       [      DEPTH-1:0]            verified_nxt;
+  logic       [      DEPTH-1:0]            blk_hit_r;
+  logic       [      DEPTH-1:0]            blk_hit_nxt;
+  logic       [      DEPTH-1:0]            done_hit;
   logic       [      DEPTH-1:0]            poison_r;
   logic       [      DEPTH-1:0]            poison_nxt;
   fwd_cnt_t                                fwd_cnt_r      [DEPTH];
@@ -160,19 +174,29 @@ module qz_wq
   logic                                    fwd_port_ready;
   logic                                    fwd_take;
 
+  // RMW returns and isolation requests
+  logic                                    dec_rmw;
+  slot_t                                   dec_slot;
+  logic                                    dec_uncorr;
+  logic                                    dec_provisional;
+  logic                                    dec_retry;
+  logic                                    dec_wait;
+  logic                                    dec_again;
+  logic                                    iso_req_valid_r;
+  iso_req_t                                iso_req_r;
+  logic                                    iso_req_free;
+  logic                                    iso_load;
+
   // RMW fills
   logic                                    fill_push;
   logic                                    fill_full;
   logic                                    fill_valid;
   logic       [     FILL_W-1:0]            fill_head;
   slot_t                                   fill_slot;
-  verdict_e                                fill_verdict;
+  logic                                    fill_poison;
   line_data_t                              fill_data;
   logic                                    fill_pop;
-  logic                                    fill_discard;
-  logic                                    fill_retry;
   logic                                    fill_merge;
-  logic                                    fill_poison;
 
   // Merge pipeline input
   logic                                    pipe_ready;
@@ -213,7 +237,8 @@ module qz_wq
       bank[e]        = {addr_r[e].rank, addr_r[e].bg, addr_r[e].bank};
       full[e]        = &strb_r[e];
       complete[e]    = full[e] || filled_r[e];
-      needs_rmw[e]   = valid_r[e] && !issued_r[e] && !complete[e] && !rmw_out_r[e];
+      needs_rmw[e]   = valid_r[e] && !issued_r[e] && !complete[e] && !rmw_out_r[e]
+          && !rmw_wait_r[e];
       aged[e]        = wait_r[e] > i_sched_cfg.write_age_cap;
       fwd_pend[e]    = fwd_cnt_r[e] != '0;
       bank_open[e]   = i_bank_state[bank[e]].open;
@@ -221,6 +246,26 @@ module qz_wq
       row_need[e]    = valid_r[e] && !issued_r[e] && !hit_eff[e] && (complete[e] || needs_rmw[e]);
       row_cmd_pre[e] = bank_open[e];
       hit_pending[e] = valid_r[e] && !issued_r[e] && hit_eff[e];
+      done_hit[e]    = i_iso_done.valid && addr_r[e] == i_iso_done.addr;
+    end
+  end
+
+  // Mark entries of the blocked line a cycle after the block appears; the
+  // scheduler refuses their column commands exactly in the first cycle
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      blk_hit_nxt[e] = i_blk.valid && addr_r[e] == i_blk.addr;
+    end
+    if (wr_alloc) begin
+      blk_hit_nxt[free_slot] = i_blk.valid && i_wr_line.addr == i_blk.addr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      blk_hit_r <= '0;
+    end else begin
+      blk_hit_r <= blk_hit_nxt;
     end
   end
 
@@ -267,9 +312,45 @@ module qz_wq
   assign o_fwd_req_ready = fwd_port_ready && fwd_slot_ok;
   assign fwd_take        = i_fwd_req_valid && o_fwd_req_ready;
 
-  // Queue RMW returns
-  assign fill_push       = i_dec_valid && i_dec_line.src == SRC_RMW;
+  // Decide an RMW return: read once more, wait for an isolation, or fill. A
+  // return for an entry that became full is queued and dropped as it leaves.
+  assign dec_rmw = i_dec_valid && i_dec_line.src == SRC_RMW;
+  assign dec_slot = i_dec_line.idx;
+  assign dec_uncorr = i_dec_line.verdict == VERDICT_UNCORR;
+  assign dec_provisional = i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure
+      && !i_dec_line.known_bit;
+  assign dec_retry = dec_rmw && !full[dec_slot] && dec_uncorr && !rmw_retry_r[dec_slot];
+  assign dec_wait = dec_rmw && !full[dec_slot] && !verified_r[dec_slot]
+      && (dec_provisional || (dec_uncorr && rmw_retry_r[dec_slot]));
+  assign fill_push = dec_rmw && !dec_retry && !dec_wait;
 
+  // A wait that starts in the cycle of an isolation end would miss it, so the
+  // entry is read again at once
+  assign dec_again = dec_wait && i_iso_done.valid;
+
+  // Load the request register only when it is free; a refused entry still waits
+  assign iso_req_free = !iso_req_valid_r || i_iso_req_ready;
+  assign iso_load = dec_wait && iso_req_free;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      iso_req_valid_r <= 1'b0;
+    end else if (iso_req_free) begin
+      iso_req_valid_r <= iso_load;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (iso_load) begin
+      iso_req_r.addr <= addr_r[dec_slot];
+      iso_req_r.src  <= ISO_SRC_RMW;
+    end
+  end
+
+  assign o_iso_req_valid = iso_req_valid_r;
+  assign o_iso_req       = iso_req_r;
+
+  // Queue fills; a stored-poisoned line or a verified uncorrectable one fills poisoned
   qz_fe_fifo #(
       .WIDTH(FILL_W),
       .DEPTH(FILL_DEPTH)
@@ -277,21 +358,18 @@ module qz_wq
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (fill_push),
-      .i_data ({i_dec_line.idx, i_dec_line.verdict, i_dec_line.data}),
+      .i_data ({i_dec_line.idx, dec_uncorr || i_dec_line.verdict == VERDICT_POISON, i_dec_line.data}),
       .o_full (fill_full),
       .i_pop  (fill_pop),
       .o_valid(fill_valid),
       .o_data (fill_head)
   );
 
-  assign {fill_slot, fill_verdict, fill_data} = fill_head;
+  assign {fill_slot, fill_poison, fill_data} = fill_head;
 
-  // Decide a fill: drop it for a full entry, retry once, or merge the old bytes
+  // Drop a fill for an entry that a host write made full
   assign fill_pop = fill_valid && pipe_ready;
-  assign fill_discard = full[fill_slot];
-  assign fill_retry = !fill_discard && fill_verdict == VERDICT_UNCORR && !rmw_retry_r[fill_slot];
-  assign fill_merge = !fill_discard && !fill_retry;
-  assign fill_poison = fill_verdict == VERDICT_UNCORR || fill_verdict == VERDICT_POISON;
+  assign fill_merge = !full[fill_slot];
 
   // Feed the merge pipeline; a new slot has nothing to read
   always_comb begin
@@ -366,6 +444,8 @@ module qz_wq
     filled_nxt    = filled_r;
     rmw_out_nxt   = rmw_out_r;
     rmw_retry_nxt = rmw_retry_r;
+    rmw_wait_nxt  = rmw_wait_r;
+    verified_nxt  = verified_r;
     poison_nxt    = poison_r;
     strb_nxt      = strb_r;
 
@@ -392,6 +472,8 @@ module qz_wq
       filled_nxt[free_slot]    = 1'b0;
       rmw_out_nxt[free_slot]   = 1'b0;
       rmw_retry_nxt[free_slot] = 1'b0;
+      rmw_wait_nxt[free_slot]  = 1'b0;
+      verified_nxt[free_slot]  = 1'b0;
       poison_nxt[free_slot]    = 1'b0;
       strb_nxt[free_slot]      = i_wr_line.strb;
       wait_nxt[free_slot]      = '0;
@@ -415,12 +497,32 @@ module qz_wq
 
     if (fill_pop) begin
       rmw_out_nxt[fill_slot] = 1'b0;
-      if (fill_retry) begin
-        rmw_retry_nxt[fill_slot] = 1'b1;
-      end
       if (fill_merge) begin
         filled_nxt[fill_slot] = 1'b1;
         poison_nxt[fill_slot] = fill_poison;
+      end
+    end
+
+    if (dec_retry) begin
+      rmw_out_nxt[dec_slot]   = 1'b0;
+      rmw_retry_nxt[dec_slot] = 1'b1;
+    end
+
+    // Make every waiting entry a first read at the end of an isolation, and
+    // verify those of its line
+    if (i_iso_done.valid) begin
+      rmw_retry_nxt &= ~rmw_wait_r;
+      verified_nxt  |= rmw_wait_r & done_hit;
+      rmw_wait_nxt  = '0;
+    end
+
+    if (dec_wait) begin
+      rmw_out_nxt[dec_slot] = 1'b0;
+      if (dec_again) begin
+        rmw_retry_nxt[dec_slot] = 1'b0;
+        verified_nxt[dec_slot]  = done_hit[dec_slot];
+      end else begin
+        rmw_wait_nxt[dec_slot] = 1'b1;
       end
     end
   end
@@ -433,6 +535,8 @@ module qz_wq
       filled_r    <= '0;
       rmw_out_r   <= '0;
       rmw_retry_r <= '0;
+      rmw_wait_r  <= '0;
+      verified_r  <= '0;
       poison_r    <= '0;
       for (int e = 0; e < DEPTH; e++) begin
         fwd_cnt_r[e] <= '0;
@@ -445,6 +549,8 @@ module qz_wq
       filled_r    <= filled_nxt;
       rmw_out_r   <= rmw_out_nxt;
       rmw_retry_r <= rmw_retry_nxt;
+      rmw_wait_r  <= rmw_wait_nxt;
+      verified_r  <= verified_nxt;
       poison_r    <= poison_nxt;
       fwd_cnt_r   <= fwd_cnt_nxt;
       wait_r      <= wait_nxt;
@@ -459,7 +565,7 @@ module qz_wq
     end
   end
 
-  qz_wq_row_hit #(
+  qz_row_hit #(
       .ENTRIES(DEPTH)
   ) u_row_hit (
       .i_clk            (i_clk),
@@ -478,9 +584,9 @@ module qz_wq
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       pick_req[PICK_WR][e] = valid_r[e] && !issued_r[e] && complete[e] && !busy[e]
-          && hit_eff[e] && i_can_wr[bank[e]]
+          && hit_eff[e] && i_can_wr[bank[e]] && !blk_hit_r[e]
           && !(wr_cand_r.valid && wr_cand_r.idx == slot_t'(e));
-      pick_req[PICK_RMW][e] = needs_rmw[e] && hit_eff[e] && i_can_rd[bank[e]]
+      pick_req[PICK_RMW][e] = needs_rmw[e] && hit_eff[e] && i_can_rd[bank[e]] && !blk_hit_r[e]
           && !(rmw_cand_r.valid && rmw_cand_r.idx == slot_t'(e));
       pick_req[PICK_ROW][e] = row_need[e] && (needs_rmw[e] || i_write_mode)
           && (bank_open[e] ? i_can_pre[bank[e]] && (!i_bank_has_hit[bank[e]]
@@ -489,7 +595,7 @@ module qz_wq
     end
   end
 
-  qz_wq_age_matrix #(
+  qz_age_matrix #(
       .ENTRIES(DEPTH),
       .PICKS  (PICKS)
   ) u_age (
@@ -574,11 +680,11 @@ module qz_wq
   always_comb begin
     o_wr_col_cand = wr_cand_r;
     o_wr_col_cand.valid = wr_cand_r.valid && valid_r[wr_cand_r.idx] && !issued_r[wr_cand_r.idx]
-        && !wr_cand_busy && row_hit[wr_cand_r.idx] && wr_cand_open;
+        && !wr_cand_busy && row_hit[wr_cand_r.idx] && wr_cand_open && !blk_hit_r[wr_cand_r.idx];
     o_wr_col_cand.urgent = aged[wr_cand_r.idx];
     o_rmw_col_cand = rmw_cand_r;
     o_rmw_col_cand.valid = rmw_cand_r.valid && needs_rmw[rmw_cand_r.idx]
-        && row_hit[rmw_cand_r.idx] && rmw_cand_open;
+        && row_hit[rmw_cand_r.idx] && rmw_cand_open && !blk_hit_r[rmw_cand_r.idx];
     o_rmw_col_cand.urgent = fwd_pend[rmw_cand_r.idx];
     o_wq_row_cand = row_cand_r;
     o_wq_row_cand.urgent = aged[row_cand_r.idx] || fwd_pend[row_cand_r.idx];
@@ -604,7 +710,7 @@ module qz_wq
   assign o_empty = count_r == '0;
   assign o_aged  = aged_r;
 
-  qz_wq_bank_hits #(
+  qz_bank_hits #(
       .ENTRIES(DEPTH)
   ) u_bank_hits (
       .i_hit  (hit_pending),
@@ -719,7 +825,7 @@ module qz_wq
 
   a_rmw_return_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fill_push |-> valid_r[i_dec_line.idx] && rmw_out_r[i_dec_line.idx])
+      dec_rmw |-> valid_r[dec_slot] && rmw_out_r[dec_slot] && !rmw_wait_r[dec_slot])
   else $error("RMW return for a slot without an outstanding read");
 
   a_fill_no_overflow :
@@ -735,6 +841,34 @@ module qz_wq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_wr_col_take |-> complete[wr_cand_r.idx] && !issued_r[wr_cand_r.idx])
   else $error("WR of an incomplete or issued entry");
+
+  // Waiting RMW reads and isolation requests
+  a_iso_req_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_iso_req_valid && !i_iso_req_ready |=> o_iso_req_valid && $stable(
+      o_iso_req
+  ))
+  else $error("isolation request changed before it was taken");
+
+  a_wait_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rmw_wait_r & rmw_out_r) == '0)
+  else $error("waiting entry with an RMW read outstanding");
+
+  a_no_fill_provisional :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_push && i_dec_line.verdict == VERDICT_CORRECTED && !full[dec_slot]
+          |-> i_dec_line.erasure || i_dec_line.known_bit || verified_r[dec_slot])
+  else $error("provisional correction filled an entry");
+
+  a_blk_no_col :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $past(
+      i_blk.valid
+  ) && i_blk.valid && $stable(
+      i_blk.addr
+  ) |-> !(o_wr_col_cand.valid && o_wr_col_cand.addr == i_blk.addr)
+      && !(o_rmw_col_cand.valid && o_rmw_col_cand.addr == i_blk.addr))
+  else $error("column candidate on a blocked line");
 
   a_count_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(count_r) == $countones(valid_r))

@@ -2,9 +2,9 @@ rtl/models/fakeregfile_64x64.sv
 rtl/qz_pkg.sv
 rtl/qz_ram_1r1w.sv
 rtl/qz_fe_fifo.sv
-rtl/qz_wq_age_matrix.sv
-rtl/qz_wq_bank_hits.sv
-rtl/qz_wq_row_hit.sv
+rtl/qz_age_matrix.sv
+rtl/qz_bank_hits.sv
+rtl/qz_row_hit.sv
 rtl/qz_wq_merge.sv
 rtl/qz_wq.sv
 dv/unit/wq/tb_qz_wq.sv

@@ -34,6 +34,8 @@ module tb_qz_wq;
     bit           issued;
     bit           rmw_out;
     bit           rmw_retry;
+    bit           rmw_wait;
+    bit           verified;
     int           fwd_pending;
     int           slot;
     int           alloc_cycle;
@@ -77,6 +79,8 @@ module tb_qz_wq;
     int         due;
     bit         held;
     verdict_e   verdict;
+    bit         erasure;
+    bit         known_bit;
     line_data_t data;
   endclass
 
@@ -150,6 +154,11 @@ module tb_qz_wq;
   logic        [NUM_BANK_IDX-1:0] hit_any;
   logic        [NUM_BANK_IDX-1:0] hit_multi;
   logic                           empty;
+  logic                           iso_req_valid;
+  logic                           iso_req_ready;
+  iso_req_t                       iso_req;
+  line_bcast_t                    iso_done;
+  line_bcast_t                    blk;
 
   // Results
   int                             passed;
@@ -180,6 +189,11 @@ module tb_qz_wq;
   bit                             tb_write_mode;
   bit                             hold_rmw;
   logic        [NUM_BANK_IDX-1:0] blocked_banks;
+  int                             p_erasure;
+  int                             p_iso_ready;
+  int                             p_stray_iso;
+  int                             iso_min;
+  int                             iso_max;
 
   // Model state
   entry_c                         entries         [           $];
@@ -201,6 +215,20 @@ module tb_qz_wq;
   int                             free_tags       [           $];
   rmw_ret_c                       ret_cur;
 
+  // Isolation request register as the specification gives it
+  bit                             req_valid;
+  dram_addr_t                     req_addr;
+
+  // Recovery stand-in: isolations run one at a time, each blocking its line
+  dram_addr_t                     iso_q           [           $];
+  bit                             iso_running;
+  dram_addr_t                     iso_line;
+  int                             iso_end;
+  bit                             done_with_return;
+  dram_addr_t                     done_with_return_addr;
+  bit                             blk_prev;
+  dram_addr_t                     blk_prev_addr;
+
   // Scheduler stand-in state
   logic        [NUM_BANK_IDX-1:0] tb_open;
   row_t                           tb_row          [NUM_BANK_IDX];
@@ -217,6 +245,17 @@ module tb_qz_wq;
   bit                             old_prev;
   int                             age_cap;
   int                             age_cap_prev;
+
+  // Isolation paths seen
+  int                             iso_requests;
+  int                             iso_waits;
+  int                             iso_refused;
+  int                             iso_dones;
+  int                             verified_fills;
+  int                             verified_poison;
+  int                             erasure_fills;
+  int                             done_races;
+  int                             blocked_checks;
 
   // Urgency seen on valid candidates, indexed by cause
   int                             wr_urgency_seen [           2];
@@ -267,7 +306,12 @@ module tb_qz_wq;
       .o_aged           (aged),
       .o_hit_any        (hit_any),
       .o_hit_multi      (hit_multi),
-      .o_empty          (empty)
+      .o_empty          (empty),
+      .o_iso_req_valid  (iso_req_valid),
+      .i_iso_req_ready  (iso_req_ready),
+      .o_iso_req        (iso_req),
+      .i_iso_done       (iso_done),
+      .i_blk            (blk)
   );
 
   // The clock stops at the end, so the run ends on the summary line
@@ -517,6 +561,8 @@ module tb_qz_wq;
     end else begin
       ret.verdict = chance(20) ? VERDICT_CORRECTED : VERDICT_CLEAN;
     end
+    ret.erasure   = ret.verdict == VERDICT_CORRECTED && chance(p_erasure);
+    ret.known_bit = ret.verdict == VERDICT_CORRECTED && !ret.erasure && chance(p_erasure / 2);
     if (ret.verdict == VERDICT_UNCORR) begin
       ret.data = random_line();
     end else begin
@@ -530,6 +576,27 @@ module tb_qz_wq;
     ret_q.push_back(ret);
   endfunction
 
+  // Ask for an isolation of the entry's line and wait for the end of one
+  function automatic void ask_isolation(entry_c entry);
+    entry.rmw_wait = 1'b1;
+    iso_waits++;
+    if (!req_valid) begin
+      req_valid = 1'b1;
+      req_addr  = entry.addr;
+      iso_requests++;
+    end else begin
+      iso_refused++;
+    end
+  endfunction
+
+  function automatic void fill_entry(entry_c entry, line_data_t data, bit poison);
+    entry.old        = data;
+    entry.filled     = 1'b1;
+    entry.rmw_poison = poison;
+    entry.snapshot();
+  endfunction
+
+  // An RMW line returns: drop it, read again, wait for an isolation, or fill
   function automatic void model_fill(rmw_ret_c ret);
     entry_c entry;
     entry = ret.entry;
@@ -538,15 +605,43 @@ module tb_qz_wq;
     entry.rmw_out = 1'b0;
     if (entry.full()) begin
       // A full entry no longer needs its old line
-    end else if (ret.verdict == VERDICT_UNCORR && !entry.rmw_retry) begin
-      entry.rmw_retry = 1'b1;
     end else begin
-      entry.old        = ret.data;
-      entry.filled     = 1'b1;
-      entry.rmw_poison = ret.verdict == VERDICT_UNCORR || ret.verdict == VERDICT_POISON;
-      entry.snapshot();
+      case (ret.verdict)
+        VERDICT_CLEAN: fill_entry(entry, ret.data, 1'b0);
+        VERDICT_POISON: fill_entry(entry, ret.data, 1'b1);
+        VERDICT_CORRECTED: begin
+          if (ret.erasure || ret.known_bit || entry.verified) begin
+            fill_entry(entry, ret.data, 1'b0);
+            if (entry.verified) verified_fills++;
+            else erasure_fills++;
+          end else begin
+            ask_isolation(entry);
+          end
+        end
+        default: begin
+          if (!entry.rmw_retry) begin
+            entry.rmw_retry = 1'b1;
+          end else if (entry.verified) begin
+            fill_entry(entry, ret.data, 1'b1);
+            verified_poison++;
+          end else begin
+            ask_isolation(entry);
+          end
+        end
+      endcase
     end
     retire_check(entry);
+  endfunction
+
+  // The end of an isolation makes every waiting entry a first read again
+  function automatic void model_iso_done(dram_addr_t addr);
+    iso_dones++;
+    foreach (entries[i]) begin
+      if (entries[i].state == GONE || !entries[i].rmw_wait) continue;
+      entries[i].rmw_wait  = 1'b0;
+      entries[i].rmw_retry = 1'b0;
+      if (entries[i].addr == addr) entries[i].verified = 1'b1;
+    end
   endfunction
 
   function automatic void model_lookup(dram_addr_t addr, bit hit, int slot, int tag);
@@ -684,7 +779,7 @@ module tb_qz_wq;
         record(0, $sformatf("RMW candidate %s has no open entry", addr_name(rmw_col_cand.addr)));
       end else begin
         bind_slot(entry, int'(rmw_col_cand.idx), "RMW candidate");
-        record(!entry.complete() && !entry.rmw_out, $sformatf(
+        record(!entry.complete() && !entry.rmw_out && !entry.rmw_wait, $sformatf(
                "RMW candidate for entry %0d that needs no read", entry.id));
         record(rmw_col_cand.urgent == (entry.fwd_pending != 0), $sformatf(
                "RMW candidate urgency %0d with %0d reads waiting",
@@ -706,10 +801,10 @@ module tb_qz_wq;
       end else begin
         bind_slot(entry, int'(wq_row_cand.idx), "row candidate");
         if (!write_mode) begin
-          record(!entry.complete() && !entry.rmw_out, $sformatf(
+          record(!entry.complete() && !entry.rmw_out && !entry.rmw_wait, $sformatf(
                  "read-mode row candidate for entry %0d that needs no read", entry.id));
         end else begin
-          record(entry.complete() || !entry.rmw_out, $sformatf(
+          record(entry.complete() || (!entry.rmw_out && !entry.rmw_wait), $sformatf(
                  "row candidate for entry %0d waiting on its read", entry.id));
         end
 
@@ -725,6 +820,31 @@ module tb_qz_wq;
         row_urgency_seen[entry_aged(entry)][entry.fwd_pending!=0]++;
       end
       record(wq_row_cand.cmd == ROW_ACT || wq_row_cand.cmd == ROW_PRE, "row candidate command");
+    end
+
+    // Isolation request register
+    record(iso_req_valid == req_valid, $sformatf(
+           "isolation request valid %0d, expected %0d", iso_req_valid, req_valid));
+    if (iso_req_valid && req_valid) begin
+      record(iso_req.addr == req_addr && iso_req.src == ISO_SRC_RMW, $sformatf(
+             "isolation request for %s source %0d, expected %s",
+             addr_name(
+                 iso_req.addr
+             ),
+             iso_req.src,
+             addr_name(
+                 req_addr
+             )
+             ));
+    end
+
+    // A line blocked since the last cycle has no column candidate
+    if (blk_prev && blk.valid && blk.addr == blk_prev_addr) begin
+      blocked_checks++;
+      record(!(wr_col_cand.valid && wr_col_cand.addr == blk.addr), $sformatf(
+             "WR candidate for blocked line %s", addr_name(blk.addr)));
+      record(!(rmw_col_cand.valid && rmw_col_cand.addr == blk.addr), $sformatf(
+             "RMW candidate for blocked line %s", addr_name(blk.addr)));
     end
   endfunction
 
@@ -831,14 +951,22 @@ module tb_qz_wq;
       if (ap_bank >= 0) tb_open[ap_bank] = 1'b0;
 
       if (lookup_valid) model_lookup(lookup_addr, lookup_hit, int'(lookup_slot), lookup_tag);
-      if (wr_valid && wr_ready) model_write(wr_line);
+      if (iso_req_valid && iso_req_ready && req_valid) begin
+        req_valid = 1'b0;
+        iso_q.push_back(iso_req.addr);
+      end
+      // A returned line is judged by the entry's strobes at the start of the cycle
       if (dec_valid && dec_line.src == SRC_RMW) model_fill(ret_cur);
+      if (wr_valid && wr_ready) model_write(wr_line);
+      if (iso_done.valid) model_iso_done(iso_done.addr);
       if (fwd_req_valid && fwd_req_ready) model_fwd_accept(fwd_cur);
 
       check_returns();
       if (wr_valid && wr_ready) wr_pending = 1'b0;
       if (fwd_req_valid && fwd_req_ready) fwd_cur = null;
-      hit_any_prev = hit_any;
+      hit_any_prev  = hit_any;
+      blk_prev      = blk.valid;
+      blk_prev_addr = blk.addr;
       if (cycle % 64 == 0) prune_entries();
     end
   end
@@ -858,7 +986,8 @@ module tb_qz_wq;
   function automatic bit col_ok(col_cand_t cand, logic [NUM_BANK_IDX-1:0] can);
     bank_idx_t b;
     b = bank_of(cand.addr);
-    return can[b] && tb_open[b] && tb_row[b] == cand.addr.row && !col_conflict(cand.addr);
+    return can[b] && tb_open[b] && tb_row[b] == cand.addr.row && !col_conflict(cand.addr)
+        && !(blk.valid && blk.addr == cand.addr);
   endfunction
 
   // A row command of another requester: read-queue ACT or PRE, or refresh
@@ -904,6 +1033,7 @@ module tb_qz_wq;
     lookup_valid    = 1'b0;
     dec_valid       = 1'b0;
     ap_bank         = -1;
+    iso_done        = '0;
     if (!rst_n) begin
       wr_valid      = 1'b0;
       fwd_req_valid = 1'b0;
@@ -973,15 +1103,25 @@ module tb_qz_wq;
         dec_line.src      = SRC_RMW;
         dec_line.idx      = WQ_IDX_W'(ret_cur.slot);
         dec_line.verdict  = ret_cur.verdict;
+        dec_line.erasure  = ret_cur.erasure;
+        dec_line.known_bit = ret_cur.known_bit;
+        dec_line.rank     = ret_cur.entry.addr.rank;
         dec_line.err_beat = BEAT_IDX_W'(rnd());
         dec_line.data     = ret_cur.data;
         last_ret          = cycle;
+        if (done_with_return) begin
+          done_with_return = 1'b0;
+          iso_done.valid   = 1'b1;
+          iso_done.addr    = done_with_return_addr;
+          done_races++;
+        end
       end else if (chance(p_host_ret)) begin
         dec_valid        = 1'b1;
         dec_line         = '0;
         dec_line.src     = chance(50) ? SRC_HOST : SRC_SCRUB;
         dec_line.idx     = WQ_IDX_W'(rnd());
         dec_line.verdict = verdict_e'(rnd());
+        dec_line.erasure = chance(50);
         dec_line.data    = random_line();
         last_ret         = cycle;
       end
@@ -1036,6 +1176,31 @@ module tb_qz_wq;
         end
       end
     end
+
+    drive_recovery();
+  endfunction
+
+  // Isolations: block the line, hold it, then release it with the end broadcast
+  function automatic void drive_recovery();
+    iso_req_ready = chance(p_iso_ready);
+    if (iso_done.valid) return;
+    if (iso_running) begin
+      if (cycle >= iso_end) begin
+        iso_running    = 1'b0;
+        blk            = '0;
+        iso_done.valid = 1'b1;
+        iso_done.addr  = iso_line;
+      end
+    end else if (iso_q.size() > 0) begin
+      iso_line    = iso_q.pop_front();
+      iso_running = 1'b1;
+      iso_end     = cycle + pick(iso_min, iso_max);
+      blk.valid   = 1'b1;
+      blk.addr    = iso_line;
+    end else if (pool.size() > 0 && chance(p_stray_iso)) begin
+      // An isolation that another requester asked for
+      iso_q.push_back(pool[pick(0, pool.size()-1)]);
+    end
   endfunction
 
   // ------------------------------------------------------------------
@@ -1060,6 +1225,11 @@ module tb_qz_wq;
     tb_write_mode = 1'b0;
     hold_rmw      = 1'b0;
     blocked_banks = '0;
+    p_erasure     = 50;
+    p_iso_ready   = 70;
+    p_stray_iso   = 1;
+    iso_min       = 4;
+    iso_max       = 60;
     set_age_cap(AGE_CAP);
   endtask
 
@@ -1075,6 +1245,7 @@ module tb_qz_wq;
     p_other_row = 0;
     p_host_ret  = 0;
     p_ap        = 0;
+    p_stray_iso = 0;
   endtask
 
   // Reset the design and the model together
@@ -1096,6 +1267,12 @@ module tb_qz_wq;
     lookup_q.delete();
     fwd_cur = null;
     ret_cur = null;
+    req_valid        = 1'b0;
+    iso_q.delete();
+    iso_running      = 1'b0;
+    blk              = '0;
+    blk_prev         = 1'b0;
+    done_with_return = 1'b0;
     free_tags.delete();
     for (int t = 0; t < 2 ** TAG_W; t++) free_tags.push_back(t);
     tb_open      = '0;
@@ -1133,7 +1310,8 @@ module tb_qz_wq;
 
   function automatic bit work_left();
     return live_count() != 0 || ret_q.size() != 0 || fwd_wait_q.size() != 0 || fwd_cur != null
-        || fwd_exp_q.size() != 0 || wr_exp_q.size() != 0 || wr_q.size() != 0 || wr_pending;
+        || fwd_exp_q.size() != 0 || wr_exp_q.size() != 0 || wr_q.size() != 0 || wr_pending
+        || req_valid || iso_q.size() != 0 || iso_running;
   endfunction
 
   // Stop new work and drain every entry to DRAM
@@ -1146,6 +1324,8 @@ module tb_qz_wq;
     p_can         = 90;
     hold_rmw      = 1'b0;
     blocked_banks = '0;
+    p_iso_ready   = 100;
+    iso_max       = 20;
     foreach (ret_q[i]) begin
       if (ret_q[i].held) begin
         ret_q[i].held = 1'b0;
@@ -1201,6 +1381,7 @@ module tb_qz_wq;
       p_rmw_take    = pick(20, 100);
       p_can         = pick(40, 100);
       hold_rmw      = chance(10);
+      p_iso_ready   = pick(5, 100);
       // Let entries age in some phases, with rows taken slowly and
       // forwards held back
       if (short_caps) begin
@@ -1504,6 +1685,155 @@ module tb_qz_wq;
     end
   endtask
 
+  // Give a held RMW return its verdict and let it come back
+  task automatic release_return(entry_c entry, verdict_e verdict, bit erasure,
+                                bit known_bit = 1'b0);
+    line_key_t key;
+    key = entry.addr;
+    while (!entry.rmw_out) wait_cycles(1);
+    foreach (ret_q[i]) begin
+      if (ret_q[i].entry == entry) begin
+        ret_q[i].verdict = verdict;
+        ret_q[i].erasure   = erasure;
+        ret_q[i].known_bit = known_bit;
+        if (verdict == VERDICT_UNCORR) begin
+          ret_q[i].data = random_line();
+        end else begin
+          ret_q[i].data = dram_data.exists(key) ? dram_data[key] : initial_line(key);
+        end
+        ret_q[i].held = 1'b0;
+        ret_q[i].due  = cycle;
+      end
+    end
+    while (entry.rmw_out) wait_cycles(1);
+  endtask
+
+  task automatic wait_isolations();
+    while (req_valid || iso_q.size() != 0 || iso_running) wait_cycles(1);
+  endtask
+
+  // RMW reads that ask for isolations, wait, read again and end verified
+  task automatic run_rmw_isolation();
+    dram_addr_t line_a;
+    dram_addr_t line_b;
+    dram_addr_t line_c;
+    dram_addr_t line_d;
+    dram_addr_t line_e;
+    entry_c entry;
+    begin_test("RMW reads that wait for isolations", 20000);
+    quiet();
+    pool.delete();
+    line_a        = make_addr(0, 3, 1, 'h1a0, 3);
+    line_b        = make_addr(1, 4, 2, 'h1a1, 4);
+    line_c        = make_addr(0, 5, 3, 'h1a2, 5);
+    line_d        = make_addr(1, 6, 0, 'h1a3, 6);
+    line_e        = make_addr(0, 7, 1, 'h1a4, 7);
+    tb_write_mode = 1'b0;
+    hold_rmw      = 1'b1;
+    p_rmw_take    = 100;
+    p_row_take    = 100;
+    p_can         = 100;
+    p_iso_ready   = 0;
+    iso_min       = 10;
+    iso_max       = 30;
+
+    // A provisional correction asks for an isolation and waits, keeping its merges
+    $display("[%0d]   provisional correction of an RMW read", cycle);
+    wr_q.push_back(make_req(line_a, byte_strb(1), cycle));
+    wait_written();
+    entry = open_entry(line_a);
+    release_return(entry, VERDICT_CORRECTED, 1'b0);
+    record(entry.rmw_wait && req_valid, "provisional RMW read did not ask and wait");
+    wr_q.push_back(make_req(line_a, byte_strb(9), cycle));
+    wait_written();
+    wait_cycles(20);
+    record(entry.rmw_wait && !entry.rmw_out, "waiting RMW read issued again");
+
+    // The end of another line's isolation reads it again, still unverified; the
+    // second request finds the register taken
+    iso_q.push_back(line_c);
+    release_return(entry, VERDICT_CORRECTED, 1'b0);
+    record(entry.rmw_wait && !entry.verified, "unverified RMW read did not wait again");
+
+    // Its own isolation verifies it, and the next correction fills the entry
+    p_iso_ready = 100;
+    wait_isolations();
+    record(entry.verified, "RMW read not verified by its own isolation");
+    release_return(entry, VERDICT_CORRECTED, 1'b0);
+    record(entry.filled && !entry.rmw_poison, "verified correction did not fill");
+
+    // Uncorrectable twice waits; after its isolation it stores poison
+    $display("[%0d]   uncorrectable RMW read before and after its isolation", cycle);
+    wr_q.push_back(make_req(line_b, byte_strb(2), cycle));
+    wait_written();
+    entry = open_entry(line_b);
+    release_return(entry, VERDICT_UNCORR, 1'b0);
+    release_return(entry, VERDICT_UNCORR, 1'b0);
+    record(entry.rmw_wait && !entry.filled, "uncorrectable pair did not wait");
+    wait_isolations();
+    release_return(entry, VERDICT_UNCORR, 1'b0);
+    release_return(entry, VERDICT_UNCORR, 1'b0);
+    record(entry.filled && entry.rmw_poison, "verified uncorrectable pair not stored poisoned");
+    wr_q.push_back(make_req(line_b, byte_strb(40), cycle));
+    wait_written();
+
+    // A correction by erasure decoding fills at once
+    $display("[%0d]   erasure correction and a retry that reads clean", cycle);
+    wr_q.push_back(make_req(line_c, byte_strb(3), cycle));
+    wait_written();
+    entry = open_entry(line_c);
+    release_return(entry, VERDICT_CORRECTED, 1'b1);
+    record(entry.filled && !req_valid, "erasure correction did not fill");
+    wr_q.push_back(make_req(line_e, byte_strb(4), cycle));
+    wait_written();
+    entry = open_entry(line_e);
+    release_return(entry, VERDICT_UNCORR, 1'b0);
+    release_return(entry, VERDICT_CLEAN, 1'b0);
+    record(entry.filled && !entry.rmw_poison, "clean retry did not fill");
+    wr_q.push_back(make_req(line_d, byte_strb(8), cycle));
+    wait_written();
+    entry = open_entry(line_d);
+    release_return(entry, VERDICT_CORRECTED, 1'b0, 1'b1);
+    record(entry.filled && !req_valid, "known hard-bit correction did not fill");
+    tb_write_mode = 1'b1;
+    p_wr_take     = 100;
+    while (!entry.issued) wait_cycles(1);
+    tb_write_mode = 1'b0;
+
+    // A wait decided in the cycle of an isolation end reads again at once
+    $display("[%0d]   wait decided in the cycle of an isolation end", cycle);
+    wr_q.push_back(make_req(line_d, byte_strb(5), cycle));
+    wait_written();
+    entry = open_entry(line_d);
+    while (!entry.rmw_out) wait_cycles(1);
+    done_with_return      = 1'b1;
+    done_with_return_addr = line_d;
+    release_return(entry, VERDICT_CORRECTED, 1'b0);
+    record(!entry.rmw_wait && entry.verified, "wait in the cycle of the end was kept");
+    release_return(entry, VERDICT_CORRECTED, 1'b0);
+    record(entry.filled, "read again after the end did not fill");
+    wait_isolations();
+
+    // A complete entry of a blocked line issues no WR until the release
+    $display("[%0d]   WR of a blocked line", cycle);
+    hold_rmw = 1'b0;
+    wr_q.push_back(make_req(line_e, '1, cycle));
+    wait_written();
+    iso_min = 80;
+    iso_max = 80;
+    iso_q.push_back(line_e);
+    while (!iso_running) wait_cycles(1);
+    entry         = open_entry(line_e);
+    tb_write_mode = 1'b1;
+    p_wr_take     = 100;
+    wait_cycles(70);
+    record(entry != null && !entry.issued, "WR of a blocked line issued");
+    wait_isolations();
+    wait_cycles(10);
+    record(entry != null && entry.issued, "WR of a released line did not issue");
+    drain();
+  endtask
+
   // Reset in mid-traffic, then a write in the first cycle after reset
   task automatic run_reset();
     begin_test("reset in mid-traffic", 20000);
@@ -1560,6 +1890,9 @@ module tb_qz_wq;
     wq_row_take          = 1'b0;
     dec_valid            = 1'b0;
     dec_line             = '0;
+    iso_req_ready        = 1'b0;
+    iso_done             = '0;
+    blk                  = '0;
     ap_bank              = -1;
     sched_cfg            = '0;
     sched_cfg.starve_cap = CAP_W'(AGE_CAP);
@@ -1580,6 +1913,7 @@ module tb_qz_wq;
     run_random("random merges on 32 lines", 8000, 32, 60);
     run_random("random traffic on 96 lines, full queue", 10000, 96, 90);
     run_urgent_rows();
+    run_rmw_isolation();
     run_random("random traffic on 32 lines, short write-age caps", 8000, 32, 60, 1'b1);
     run_reset();
 
@@ -1597,6 +1931,15 @@ module tb_qz_wq;
                "no row candidate with aged %0d and a read waiting %0d", cause, awaited));
       end
     end
+
+    // Check that every isolation path was taken
+    $display("isolations: %0d requests, %0d waits, %0d refused, %0d ends, %0d races", iso_requests,
+             iso_waits, iso_refused, iso_dones, done_races);
+    $display("fills: %0d verified, %0d poisoned after an isolation, %0d by erasure", verified_fills,
+             verified_poison, erasure_fills);
+    record(iso_requests > 0 && iso_refused > 0 && done_races > 0, "an isolation request path unseen");
+    record(verified_fills > 0 && verified_poison > 0 && erasure_fills > 0, "a fill path unseen");
+    record(blocked_checks > 0, "no candidate checked against a block");
 
     $display("%0d writes, %0d WRs, %0d RMW reads, %0d fills, %0d forwards", writes, wr_takes,
              rmw_takes, fills, forwards);

@@ -1,6 +1,6 @@
 // Per-bank row-hit summary
 
-module qz_wq_bank_hits
+module qz_bank_hits
   import qz_pkg::*;
 #(
     parameter int ENTRIES = 64

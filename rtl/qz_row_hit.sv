@@ -1,6 +1,6 @@
 // Row-hit bits of queue entries
 
-module qz_wq_row_hit
+module qz_row_hit
   import qz_pkg::*;
 #(
     parameter  int ENTRIES = 64,

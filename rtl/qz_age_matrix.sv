@@ -1,6 +1,6 @@
 // Age matrix with oldest-first picks
 
-module qz_wq_age_matrix #(
+module qz_age_matrix #(
     parameter  int ENTRIES = 64,
     parameter  int PICKS   = 1,
     localparam int IDX_W   = $clog2(ENTRIES)
