@@ -12,9 +12,9 @@ rtl/qz_axi_wr.sv
 rtl/qz_rob.sv
 rtl/qz_axi_rd.sv
 rtl/qz_fe.sv
-rtl/qz_wq_age_matrix.sv
-rtl/qz_wq_bank_hits.sv
-rtl/qz_wq_row_hit.sv
+rtl/qz_age_matrix.sv
+rtl/qz_bank_hits.sv
+rtl/qz_row_hit.sv
 rtl/qz_wq_merge.sv
 rtl/qz_wq.sv
 rtl/qz_rq.sv
