@@ -9,8 +9,7 @@ module qz_adr #(
     // Request and controller state
     input  logic i_adr_req,
     input  logic i_enable,
-    input  logic i_running,
-    input  logic i_phy_init_done,
+    input  logic i_cmd_sent,
     output logic o_enable,
     output logic o_stop_accept,
 
@@ -37,11 +36,12 @@ module qz_adr #(
   logic done_r;
   logic done_nxt;
 
-  // Remember a start since reset
+  // Remember a command or an accepted write since reset. A write that no
+  // command has served yet must still be drained, so it counts as a start.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       started_r <= 1'b0;
-    end else if (i_running) begin
+    end else if (i_cmd_sent || !i_fe_wr_idle || !(&i_wq_empty)) begin
       started_r <= 1'b1;
     end
   end
@@ -51,7 +51,7 @@ module qz_adr #(
 
   always_comb begin
     if (adr_start) begin
-      unstarted_nxt = !started_r || !i_phy_init_done;
+      unstarted_nxt = !started_r;
     end else begin
       unstarted_nxt = unstarted_r && i_adr_req;
     end

@@ -104,6 +104,7 @@ module qz_dmc
   map_cfg_t map_cfg;
   logic enable;
   start_mode_e start_mode;
+  logic [NUM_SUBCH-1:0][NUM_RANKS-1:0] awake_ranks;
   dev_mark_t [NUM_SUBCH-1:0][NUM_RANKS-1:0] dev_mark;
   status_t status;
 
@@ -187,6 +188,7 @@ module qz_dmc
       .o_map_cfg       (map_cfg),
       .o_enable        (enable),
       .o_start_mode    (start_mode),
+      .o_awake_ranks   (awake_ranks),
       .o_dev_mark      (dev_mark),
       .o_pd_idle       (pd_idle),
       .o_scrub_interval(scrub_interval),
@@ -225,24 +227,23 @@ module qz_dmc
   qz_adr #(
       .NUM_SUBCH(NUM_SUBCH)
   ) u_adr (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_adr_req      (adr_req),
-      .i_enable       (enable),
-      .i_running      (&subch_running),
-      .i_phy_init_done(i_phy_init_done),
-      .o_enable       (subch_enable),
-      .o_stop_accept  (adr_stop_accept),
-      .i_fe_wr_idle   (fe_wr_idle),
-      .i_wq_empty     (wq_empty),
-      .i_phy_wr_idle  (phy_wr_idle),
-      .i_rec_idle     (rec_idle),
-      .i_rh_idle      (rh_idle),
-      .i_sr_done      (sr_done),
-      .o_drain        (adr_drain),
-      .o_drain_idle   (drain_idle),
-      .o_adr_active   (status.adr_active),
-      .o_adr_done     (o_adr_done)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_adr_req    (adr_req),
+      .i_enable     (enable),
+      .i_cmd_sent   ((|o_phy_row_valid) || (|o_phy_col_valid)),
+      .o_enable     (subch_enable),
+      .o_stop_accept(adr_stop_accept),
+      .i_fe_wr_idle (fe_wr_idle),
+      .i_wq_empty   (wq_empty),
+      .i_phy_wr_idle(phy_wr_idle),
+      .i_rec_idle   (rec_idle),
+      .i_rh_idle    (rh_idle),
+      .i_sr_done    (sr_done),
+      .o_drain      (adr_drain),
+      .o_drain_idle (drain_idle),
+      .o_adr_active (status.adr_active),
+      .o_adr_done   (o_adr_done)
   );
 
   // Accept host requests only while every subchannel runs and no ADR is pending
@@ -327,6 +328,7 @@ module qz_dmc
         .i_sched_cfg       (sched_cfg),
         .i_enable          (subch_enable),
         .i_start_mode      (start_mode),
+        .i_awake_ranks     (awake_ranks[subch]),
         .i_phy_init_done   (i_phy_init_done),
         .i_dev_mark        (dev_mark[subch]),
         .i_rh_cfg          (rh_cfg),

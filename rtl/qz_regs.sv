@@ -27,6 +27,7 @@ module qz_regs
     output map_cfg_t                                                   o_map_cfg,
     output logic                                                       o_enable,
     output start_mode_e                                                o_start_mode,
+    output logic          [       NUM_SUBCH-1:0][       NUM_RANKS-1:0] o_awake_ranks,
     output dev_mark_t     [       NUM_SUBCH-1:0][       NUM_RANKS-1:0] o_dev_mark,
     output logic          [       PD_IDLE_W-1:0]                       o_pd_idle,
     output logic          [SCRUB_INTERVAL_W-1:0]                       o_scrub_interval,
@@ -85,6 +86,7 @@ module qz_regs
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h515A_0001;
   localparam int MAX_MARKS = MAX_SUBCH * MAX_RANKS;
   localparam int MARK_BYTE_W = 8;
+  localparam int CTRL_AWAKE_LSB = 4;
   localparam int STATUS_ISOLATING = 5;
   localparam int STATUS_RH_SWEEP = 6;
   localparam int STATUS_DEGRADED_LSB = 8;
@@ -183,6 +185,8 @@ module qz_regs
   logic                                                    enable_r;
   logic                                                    ctrl_start_mode_r;
   start_mode_e                                             start_mode_r;
+  logic        [       MAX_MARKS-1:0]                      ctrl_awake_r;
+  logic        [       MAX_MARKS-1:0]                      awake_r;
   logic                                                    bg_hash_r;
   logic        [ CAPACITY_UNIT_W-1:0]                      capacity_r;
   logic        [     AXI_ADDR_W-13:0]                      persist_base_r;
@@ -314,7 +318,10 @@ module qz_regs
       case (addr)
         REG_ID: rd_value = ID_VALUE;
         REG_BUILD: rd_value = BUILD_VALUE;
-        REG_CTRL: rd_value[1:0] = {ctrl_start_mode_r, enable_r};
+        REG_CTRL: begin
+          rd_value[1:0] = {ctrl_start_mode_r, enable_r};
+          rd_value[CTRL_AWAKE_LSB+:MAX_MARKS] = ctrl_awake_r;
+        end
         REG_STATUS: begin
           rd_value[0] = i_status.running;
           rd_value[1] = i_status.init_done;
@@ -448,6 +455,8 @@ module qz_regs
       enable_r          <= 1'b0;
       ctrl_start_mode_r <= 1'b0;
       start_mode_r      <= START_INIT;
+      ctrl_awake_r      <= '0;
+      awake_r           <= '0;
       bg_hash_r         <= 1'b0;
       capacity_r        <= CAPACITY_MAX;
       persist_base_r    <= '0;
@@ -469,8 +478,10 @@ module qz_regs
         REG_CTRL: begin
           enable_r          <= wdata[0];
           ctrl_start_mode_r <= wdata[1];
+          ctrl_awake_r      <= wdata[CTRL_AWAKE_LSB+:MAX_MARKS] & mark_built;
           if (!enable_r && wdata[0]) begin
             start_mode_r <= start_mode_e'(wdata[1]);
+            awake_r      <= wdata[CTRL_AWAKE_LSB+:MAX_MARKS] & mark_built;
           end
         end
         REG_MAP: bg_hash_r <= wdata[0];
@@ -681,7 +692,8 @@ module qz_regs
 
     for (int s = 0; s < NUM_SUBCH; s++) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
-        o_dev_mark[s][r] = mark_r[2*s+r];
+        o_dev_mark[s][r]    = mark_r[2*s+r];
+        o_awake_ranks[s][r] = awake_r[2*s+r];
       end
     end
 
