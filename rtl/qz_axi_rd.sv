@@ -352,7 +352,7 @@ module qz_axi_rd
   assign o_axi_rvalid = i_line_valid && i_rst_n;
   assign o_axi_rid = i_line_id;
   assign o_axi_rlast = line_meta.last && line_done;
-  assign o_axi_ruser = i_line_poison && !i_line_decerr;
+  assign o_axi_ruser = i_line_poison;
 
   always_comb begin
     if (i_line_decerr) begin
