@@ -988,8 +988,8 @@ rank leaving self-refresh starts with no refresh debt.
 
 Special cases:
 
-* ADR while the controller has not started (no command sent since the last
-  reset) raises ``o_adr_done`` two cycles after the synchronized request and
+* ADR while the controller has not started (no command sent and no write
+  accepted since the last reset) raises ``o_adr_done`` two cycles after the synchronized request and
   sends no command. Once the resume start mode has sent its first SRX, an ADR
   waits ``T_XS`` and sends SRE to every rank that is out of self-refresh
   before ``o_adr_done`` rises. An enable written during such an ADR takes effect when
@@ -1053,14 +1053,17 @@ The following rules complete the table:
   and ``INT_STATUS.RH_SWEEP`` by row-hammer sweep records.
 * Records of the recovery engine, the scrubber and the tracker of one
   subchannel pass a merge buffer of four records ahead of the log. A record
-  that finds it full is lost and counted in ``LOG_STATUS``.
+  that finds it full is lost, counted in ``LOG_STATUS`` and sets
+  ``INT_STATUS.LOG_OVERFLOW``, as a record lost at the log does.
 * The event counters at 0x180 and above count every event, also those whose
   record was lost, and saturate.
 * Records that arrive in one cycle are stored in subchannel order. A
   ``LOG_POP`` in the same cycle frees room for an arriving record. A pop of an
   empty log does nothing.
 * An event in the cycle of its ``INT_STATUS`` clear leaves the bit set.
-* ``CTRL.START_MODE`` reads back the last value written.
+* ``CTRL.START_MODE`` reads back the last value written. ``CTRL.AWAKE_RANKS``
+  does the same for built ranks and reads 0 for the others. Both are sampled
+  when ``ENABLE`` rises.
 
 .. list-table::
    :header-rows: 1
@@ -1252,7 +1255,7 @@ The following rules complete the table:
      - ``RH_MITIG_COUNT``
      - RO
      - 0
-     - Neighbor refreshes completed in subchannel ``s`` at 0x190 + 4s
+     - [31:0] neighbor refreshes completed in subchannel ``s`` at 0x190 + 4s
    * - 0x198
      - ``RH_SWEEP_COUNT``
      - RO
