@@ -20,7 +20,7 @@ include dv/tb/tb.mk
 include dv/model/model.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test mutants model clean \
-        test-hmatrix test-ecc test-phy-if test-wq test-sched test-top test-top-verilator tb-build-sim
+        test-hmatrix test-ecc test-phy-if test-wq test-scrub test-sched test-top test-top-verilator tb-build-sim
 
 all: lint elab test
 
@@ -44,7 +44,7 @@ elab:
 
 # Self-checking tests; dv/run_suite.sh runs the targets below and adds up their results
 test:
-	@dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-wq test-sched tb-selftest test-model test-top test-top-verilator
+	@dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-wq test-scrub test-sched tb-selftest test-model test-top test-top-verilator
 
 # Parity-check matrix proof
 $(BUILD)/venv/done:
@@ -61,6 +61,9 @@ test-ecc:
 
 test-wq:
 	$(call SIM_RUN,dv/unit/wq/tb_qz_wq.f,tb_qz_wq,$(SEED),qz_wq)
+
+test-scrub:
+	$(call SIM_RUN,dv/unit/scrub/tb_qz_scrub.f,tb_qz_scrub,$(SEED),qz_scrub)
 
 test-sched:
 	$(call SIM_RUN,dv/unit/sched/sched.f,tb_sched,$(SEED),qz_sched)

@@ -26,6 +26,7 @@ rtl/qz_ecc_enc.sv
 rtl/qz_ecc_dec.sv
 rtl/qz_phy_if.sv
 rtl/qz_log_merge.sv
+rtl/qz_scrub.sv
 rtl/qz_subch.sv
 rtl/qz_adr.sv
 rtl/qz_dmc.sv

@@ -118,11 +118,11 @@ module qz_rq
   logic       [      DEPTH-1:0]            blk_hit_r;
   logic       [      DEPTH-1:0]            blk_hit_nxt;
   logic       [      DEPTH-1:0]            done_hit;
-  logic       [    WAITS_W-1:0]            waits_r        [DEPTH];
-  logic       [    WAITS_W-1:0]            waits_nxt      [DEPTH];
-  wait_t                                   wait_r         [DEPTH];
-  wait_t                                   wait_nxt       [DEPTH];
-  slot_t                                   fwd_slot_r     [DEPTH];
+  logic       [    WAITS_W-1:0]            waits_r         [DEPTH];
+  logic       [    WAITS_W-1:0]            waits_nxt       [DEPTH];
+  wait_t                                   wait_r          [DEPTH];
+  wait_t                                   wait_nxt        [DEPTH];
+  slot_t                                   fwd_slot_r      [DEPTH];
   dram_addr_t [      DEPTH-1:0]            addr_r;
 
   // Per-entry conditions
@@ -428,8 +428,8 @@ module qz_rq
   // Return the rest, with poison when still bad
 
   // DRAM lines have the return port; forwards fill the cycles between them
-  assign skid_pop = skid_valid && !dec_deliver;
-  assign ret_valid_nxt = dec_deliver || skid_pop;
+  assign skid_pop        = skid_valid && !dec_deliver;
+  assign ret_valid_nxt   = dec_deliver || skid_pop;
 
   always_comb begin
     if (dec_deliver) begin
@@ -506,10 +506,10 @@ module qz_rq
     // Make every waiting entry a first read at the end of an isolation, and
     // verify those of its line
     if (i_iso_done.valid) begin
-      pending_nxt  |= waiting_r;
-      retried_nxt  &= ~waiting_r;
+      pending_nxt |= waiting_r;
+      retried_nxt &= ~waiting_r;
       verified_nxt |= waiting_r & done_hit;
-      waiting_nxt  = '0;
+      waiting_nxt = '0;
     end
 
     if (dec_wait) begin
@@ -701,8 +701,7 @@ module qz_rq
   else $error("isolation request changed before it was taken");
 
   a_blk_no_rd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_blk.valid
   ) && i_blk.valid && $stable(
       i_blk.addr

@@ -130,13 +130,13 @@ module qz_wq
   logic       [      DEPTH-1:0]            done_hit;
   logic       [      DEPTH-1:0]            poison_r;
   logic       [      DEPTH-1:0]            poison_nxt;
-  fwd_cnt_t                                fwd_cnt_r      [DEPTH];
-  fwd_cnt_t                                fwd_cnt_nxt    [DEPTH];
-  wait_t                                   wait_r         [DEPTH];
-  wait_t                                   wait_nxt       [DEPTH];
+  fwd_cnt_t                                fwd_cnt_r       [DEPTH];
+  fwd_cnt_t                                fwd_cnt_nxt     [DEPTH];
+  wait_t                                   wait_r          [DEPTH];
+  wait_t                                   wait_nxt        [DEPTH];
   dram_addr_t [      DEPTH-1:0]            addr_r;
-  line_strb_t                              strb_r         [DEPTH];
-  line_strb_t                              strb_nxt       [DEPTH];
+  line_strb_t                              strb_r          [DEPTH];
+  line_strb_t                              strb_nxt        [DEPTH];
 
   // Per-entry conditions
   logic       [      DEPTH-1:0]            full;
@@ -234,19 +234,18 @@ module qz_wq
   // Derive per-entry conditions
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
-      bank[e]        = {addr_r[e].rank, addr_r[e].bg, addr_r[e].bank};
-      full[e]        = &strb_r[e];
-      complete[e]    = full[e] || filled_r[e];
-      needs_rmw[e]   = valid_r[e] && !issued_r[e] && !complete[e] && !rmw_out_r[e]
-          && !rmw_wait_r[e];
-      aged[e]        = wait_r[e] > i_sched_cfg.write_age_cap;
-      fwd_pend[e]    = fwd_cnt_r[e] != '0;
-      bank_open[e]   = i_bank_state[bank[e]].open;
-      hit_eff[e]     = row_hit[e] && bank_open[e];
-      row_need[e]    = valid_r[e] && !issued_r[e] && !hit_eff[e] && (complete[e] || needs_rmw[e]);
+      bank[e] = {addr_r[e].rank, addr_r[e].bg, addr_r[e].bank};
+      full[e] = &strb_r[e];
+      complete[e] = full[e] || filled_r[e];
+      needs_rmw[e] = valid_r[e] && !issued_r[e] && !complete[e] && !rmw_out_r[e] && !rmw_wait_r[e];
+      aged[e] = wait_r[e] > i_sched_cfg.write_age_cap;
+      fwd_pend[e] = fwd_cnt_r[e] != '0;
+      bank_open[e] = i_bank_state[bank[e]].open;
+      hit_eff[e] = row_hit[e] && bank_open[e];
+      row_need[e] = valid_r[e] && !issued_r[e] && !hit_eff[e] && (complete[e] || needs_rmw[e]);
       row_cmd_pre[e] = bank_open[e];
       hit_pending[e] = valid_r[e] && !issued_r[e] && hit_eff[e];
-      done_hit[e]    = i_iso_done.valid && addr_r[e] == i_iso_done.addr;
+      done_hit[e] = i_iso_done.valid && addr_r[e] == i_iso_done.addr;
     end
   end
 
@@ -302,15 +301,15 @@ module qz_wq
     end
   end
 
-  assign lookup_inc      = i_lookup_valid ? lookup_match : '0;
-  assign o_lookup_hit    = i_lookup_valid && (|lookup_match);
-  assign o_lookup_slot   = encode(lookup_match);
+  assign lookup_inc = i_lookup_valid ? lookup_match : '0;
+  assign o_lookup_hit = i_lookup_valid && (|lookup_match);
+  assign o_lookup_slot = encode(lookup_match);
 
   // Forward once the slot is complete and no merge of it is in flight
-  assign o_fwd_ok        = valid_r & complete & ~busy;
-  assign fwd_slot_ok     = o_fwd_ok[i_fwd_req_slot];
+  assign o_fwd_ok = valid_r & complete & ~busy;
+  assign fwd_slot_ok = o_fwd_ok[i_fwd_req_slot];
   assign o_fwd_req_ready = fwd_port_ready && fwd_slot_ok;
-  assign fwd_take        = i_fwd_req_valid && o_fwd_req_ready;
+  assign fwd_take = i_fwd_req_valid && o_fwd_req_ready;
 
   // Decide an RMW return: read once more, wait for an isolation, or fill. A
   // return for an entry that became full is queued and dropped as it leaves.
@@ -355,14 +354,16 @@ module qz_wq
       .WIDTH(FILL_W),
       .DEPTH(FILL_DEPTH)
   ) u_fill_fifo (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (fill_push),
-      .i_data ({i_dec_line.idx, dec_uncorr || i_dec_line.verdict == VERDICT_POISON, i_dec_line.data}),
-      .o_full (fill_full),
-      .i_pop  (fill_pop),
+      .i_push(fill_push),
+      .i_data({
+        i_dec_line.idx, dec_uncorr || i_dec_line.verdict == VERDICT_POISON, i_dec_line.data
+      }),
+      .o_full(fill_full),
+      .i_pop(fill_pop),
       .o_valid(fill_valid),
-      .o_data (fill_head)
+      .o_data(fill_head)
   );
 
   assign {fill_slot, fill_poison, fill_data} = fill_head;
@@ -512,8 +513,8 @@ module qz_wq
     // verify those of its line
     if (i_iso_done.valid) begin
       rmw_retry_nxt &= ~rmw_wait_r;
-      verified_nxt  |= rmw_wait_r & done_hit;
-      rmw_wait_nxt  = '0;
+      verified_nxt |= rmw_wait_r & done_hit;
+      rmw_wait_nxt = '0;
     end
 
     if (dec_wait) begin
@@ -861,13 +862,12 @@ module qz_wq
   else $error("provisional correction filled an entry");
 
   a_blk_no_col :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
       i_blk.valid
   ) && i_blk.valid && $stable(
       i_blk.addr
-  ) |-> !(o_wr_col_cand.valid && o_wr_col_cand.addr == i_blk.addr)
-      && !(o_rmw_col_cand.valid && o_rmw_col_cand.addr == i_blk.addr))
+  ) |-> !(o_wr_col_cand.valid && o_wr_col_cand.addr == i_blk.addr) &&
+      !(o_rmw_col_cand.valid && o_rmw_col_cand.addr == i_blk.addr))
   else $error("column candidate on a blocked line");
 
   a_count_match :

@@ -1,0 +1,3 @@
+rtl/qz_pkg.sv
+rtl/qz_scrub.sv
+dv/unit/scrub/tb_qz_scrub.sv
