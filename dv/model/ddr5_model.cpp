@@ -347,6 +347,20 @@ void Ddr5Model::Impl::refresh_rank(int rank) {
   }
 }
 
+// A physical row whose logical row was remapped away and that no entry names
+// holds no data, so its disturbance is not checked
+bool Ddr5Model::Impl::orphan(int physical) const {
+  if (remap.empty() || remap.count(physical) == 0) {
+    return false;
+  }
+  for (const auto& entry : remap) {
+    if (entry.second == physical) {
+      return false;
+    }
+  }
+  return true;
+}
+
 void Ddr5Model::Impl::activate_row(Ddr5Model& model, int rank, int index, int row) {
   if (!model.config_.rh_check) {
     return;
@@ -358,7 +372,7 @@ void Ddr5Model::Impl::activate_row(Ddr5Model& model, int rank, int index, int ro
 
   for (int distance = -2; distance <= 2; ++distance) {
     int victim = aggressor + distance;
-    if (distance == 0 || victim < 0 || victim >= kDdr5Rows) {
+    if (distance == 0 || victim < 0 || victim >= kDdr5Rows || orphan(victim)) {
       continue;
     }
     int offset = -distance;

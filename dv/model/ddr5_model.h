@@ -274,7 +274,9 @@ class Ddr5Model {
 
   // Row remap of the row-hammer check. Row address r on the PHY is the
   // physical row remap[r] when it has an entry and r otherwise. Adjacency is
-  // taken between physical rows. Data is stored by PHY row address.
+  // taken between physical rows. Data is stored by PHY row address. A
+  // physical row whose own address is remapped away and that no entry names
+  // holds no data, so it is not checked as a victim.
   void set_row_remap(int logical_row, int physical_row);
   void clear_row_remap();
   int physical_row(int row) const;

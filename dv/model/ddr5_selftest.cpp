@@ -1071,6 +1071,19 @@ void test_row_hammer() {
   }
   {
     Ddr5Config config = quiet_config();
+    config.rh_threshold = 5;
+    Bench b(config);
+    b.model.set_row_remap(101, 7000);
+    b.model.set_row_remap(102, 7001);
+    b.model.set_row_remap(9000, 102);
+    hammer(b, 0, 100, 6);
+    b.run_plan();
+    check(b.model.count_rule("RH") == 3 && b.model.victim_count(0, 1, 2, 101, -1) == 0 &&
+              b.model.victim_count(0, 1, 2, 102, -2) == 6 && b.model.victim_count(0, 1, 2, 99, 1) == 6,
+          "a physical row remapped away and named by no entry is no victim", rules_seen(b.model));
+  }
+  {
+    Ddr5Config config = quiet_config();
     config.rh_threshold = 10;
     Bench b(config);
     uint64_t at = hammer(b, 0, 100, 10);

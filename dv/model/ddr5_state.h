@@ -149,6 +149,7 @@ struct Ddr5Model::Impl {
   void check_quiet(Ddr5Model& model, int rank, int64_t pos, const char* command);
   void check_refresh_done(Ddr5Model& model, int rank, int64_t pos, const char* command);
   void activate_row(Ddr5Model& model, int rank, int index, int row);
+  bool orphan(int physical) const;
   void gap(Ddr5Model& model, int rank, int bg, int bank, const char* rule, int64_t earlier,
            int64_t later, int minimum, const char* what);
 
