@@ -83,10 +83,6 @@ module qz_wq
   localparam int FWD_CNT_W = TAG_W + 1;
   localparam int FILL_DEPTH = 2;
   localparam int FILL_W = IDX_W + 1 + LINE_BITS;
-  localparam int PICK_WR = 0;
-  localparam int PICK_RMW = 1;
-  localparam int PICK_ROW = 2;
-  localparam int PICKS = 3;
 
   typedef logic [IDX_W-1:0] slot_t;
   typedef logic [FWD_CNT_W-1:0] fwd_cnt_t;
@@ -109,127 +105,117 @@ module qz_wq
   endfunction
 
   // Entry state
-  logic       [      DEPTH-1:0]            valid_r;
-  logic       [      DEPTH-1:0]            valid_nxt;
-  logic       [      DEPTH-1:0]            issued_r;
-  logic       [      DEPTH-1:0]            issued_nxt;
-  logic       [      DEPTH-1:0]            newest_r;
-  logic       [      DEPTH-1:0]            newest_nxt;
-  logic       [      DEPTH-1:0]            filled_r;
-  logic       [      DEPTH-1:0]            filled_nxt;
-  logic       [      DEPTH-1:0]            rmw_out_r;
-  logic       [      DEPTH-1:0]            rmw_out_nxt;
-  logic       [      DEPTH-1:0]            rmw_retry_r;
-  logic       [      DEPTH-1:0]            rmw_retry_nxt;
-  logic       [      DEPTH-1:0]            rmw_wait_r;
-  logic       [      DEPTH-1:0]            rmw_wait_nxt;
-  logic       [      DEPTH-1:0]            verified_r;
-  logic       [      DEPTH-1:0]            verified_nxt;
-  logic       [      DEPTH-1:0]            blk_hit_r;
-  logic       [      DEPTH-1:0]            blk_hit_nxt;
-  logic       [      DEPTH-1:0]            done_hit;
-  logic       [      DEPTH-1:0]            poison_r;
-  logic       [      DEPTH-1:0]            poison_nxt;
-  fwd_cnt_t                                fwd_cnt_r       [DEPTH];
-  fwd_cnt_t                                fwd_cnt_nxt     [DEPTH];
-  wait_t                                   wait_r          [DEPTH];
-  wait_t                                   wait_nxt        [DEPTH];
-  dram_addr_t [      DEPTH-1:0]            addr_r;
-  line_strb_t                              strb_r          [DEPTH];
-  line_strb_t                              strb_nxt        [DEPTH];
+  logic       [      DEPTH-1:0] valid_r;
+  logic       [      DEPTH-1:0] valid_nxt;
+  logic       [      DEPTH-1:0] issued_r;
+  logic       [      DEPTH-1:0] issued_nxt;
+  logic       [      DEPTH-1:0] newest_r;
+  logic       [      DEPTH-1:0] newest_nxt;
+  logic       [      DEPTH-1:0] filled_r;
+  logic       [      DEPTH-1:0] filled_nxt;
+  logic       [      DEPTH-1:0] rmw_out_r;
+  logic       [      DEPTH-1:0] rmw_out_nxt;
+  logic       [      DEPTH-1:0] rmw_retry_r;
+  logic       [      DEPTH-1:0] rmw_retry_nxt;
+  logic       [      DEPTH-1:0] rmw_wait_r;
+  logic       [      DEPTH-1:0] rmw_wait_nxt;
+  logic       [      DEPTH-1:0] verified_r;
+  logic       [      DEPTH-1:0] verified_nxt;
+  logic       [      DEPTH-1:0] blk_hit_r;
+  logic       [      DEPTH-1:0] blk_hit_nxt;
+  logic       [      DEPTH-1:0] done_hit;
+  logic       [      DEPTH-1:0] poison_r;
+  logic       [      DEPTH-1:0] poison_nxt;
+  fwd_cnt_t                     fwd_cnt_r       [DEPTH];
+  fwd_cnt_t                     fwd_cnt_nxt     [DEPTH];
+  wait_t                        wait_r          [DEPTH];
+  wait_t                        wait_nxt        [DEPTH];
+  dram_addr_t [      DEPTH-1:0] addr_r;
+  line_strb_t                   strb_r          [DEPTH];
+  line_strb_t                   strb_nxt        [DEPTH];
 
   // Per-entry conditions
-  logic       [      DEPTH-1:0]            full;
-  logic       [      DEPTH-1:0]            complete;
-  logic       [      DEPTH-1:0]            needs_rmw;
-  logic       [      DEPTH-1:0]            aged;
-  logic       [      DEPTH-1:0]            fwd_pend;
-  logic       [      DEPTH-1:0]            busy;
-  logic                                    wr_cand_busy;
-  logic       [      DEPTH-1:0]            row_hit;
-  logic       [      DEPTH-1:0]            bank_open;
-  logic       [      DEPTH-1:0]            hit_eff;
-  logic       [      DEPTH-1:0]            row_need;
-  logic       [      DEPTH-1:0]            row_cmd_pre;
-  bank_idx_t  [      DEPTH-1:0]            bank;
+  logic       [      DEPTH-1:0] full;
+  logic       [      DEPTH-1:0] complete;
+  logic       [      DEPTH-1:0] needs_rmw;
+  logic       [      DEPTH-1:0] aged;
+  logic       [      DEPTH-1:0] fwd_pend;
+  logic       [      DEPTH-1:0] busy;
+  logic                         wr_cand_busy;
+  logic       [      DEPTH-1:0] row_hit;
+  logic       [      DEPTH-1:0] bank_open;
+  logic       [      DEPTH-1:0] hit_eff;
+  bank_idx_t  [      DEPTH-1:0] bank;
 
   // Insertion
-  logic       [      DEPTH-1:0]            wr_line_match;
-  logic       [      DEPTH-1:0]            wr_open_match;
-  logic                                    wr_open_any;
-  slot_t                                   wr_open_slot;
-  logic                                    wr_open_taken;
-  logic                                    wr_merge_ok;
-  logic                                    has_free;
-  slot_t                                   free_slot;
-  logic                                    room;
-  logic                                    wr_accept;
-  logic                                    wr_merge;
-  logic                                    wr_alloc;
+  logic       [      DEPTH-1:0] wr_line_match;
+  logic       [      DEPTH-1:0] wr_open_match;
+  logic                         wr_open_any;
+  slot_t                        wr_open_slot;
+  logic                         wr_open_taken;
+  logic                         wr_merge_ok;
+  logic                         has_free;
+  slot_t                        free_slot;
+  logic                         room;
+  logic                         wr_accept;
+  logic                         wr_merge;
+  logic                         wr_alloc;
 
   // Lookup and forwards
-  logic       [      DEPTH-1:0]            lookup_match;
-  logic       [      DEPTH-1:0]            lookup_inc;
-  logic                                    fwd_slot_ok;
-  logic                                    fwd_port_ready;
-  logic                                    fwd_take;
+  logic       [      DEPTH-1:0] lookup_match;
+  logic       [      DEPTH-1:0] lookup_inc;
+  logic                         fwd_slot_ok;
+  logic                         fwd_port_ready;
+  logic                         fwd_take;
 
   // RMW returns and isolation requests
-  logic                                    dec_rmw;
-  slot_t                                   dec_slot;
-  logic                                    dec_uncorr;
-  logic                                    dec_provisional;
-  logic                                    dec_retry;
-  logic                                    dec_wait;
-  logic                                    dec_again;
-  logic                                    iso_req_valid_r;
-  iso_req_t                                iso_req_r;
-  logic                                    iso_req_free;
-  logic                                    iso_load;
+  logic                         dec_rmw;
+  slot_t                        dec_slot;
+  logic                         dec_uncorr;
+  logic                         dec_provisional;
+  logic                         dec_retry;
+  logic                         dec_wait;
+  logic                         dec_again;
+  logic                         iso_req_valid_r;
+  iso_req_t                     iso_req_r;
+  logic                         iso_req_free;
+  logic                         iso_load;
 
   // RMW fills
-  logic                                    fill_push;
-  logic                                    fill_full;
-  logic                                    fill_valid;
-  logic       [     FILL_W-1:0]            fill_head;
-  slot_t                                   fill_slot;
-  logic                                    fill_poison;
-  line_data_t                              fill_data;
-  logic                                    fill_pop;
-  logic                                    fill_merge;
+  logic                         fill_push;
+  logic                         fill_full;
+  logic                         fill_valid;
+  logic       [     FILL_W-1:0] fill_head;
+  slot_t                        fill_slot;
+  logic                         fill_poison;
+  line_data_t                   fill_data;
+  logic                         fill_pop;
+  logic                         fill_merge;
 
   // Merge pipeline input
-  logic                                    pipe_ready;
-  logic                                    op_valid;
-  slot_t                                   op_slot;
-  logic                                    op_read;
-  line_strb_t                              op_mask;
-  line_data_t                              op_data;
+  logic                         pipe_ready;
+  logic                         op_valid;
+  slot_t                        op_slot;
+  logic                         op_read;
+  line_strb_t                   op_mask;
+  line_data_t                   op_data;
 
   // WR read-out
-  logic                                    rdout_valid_r;
-  slot_t                                   rdout_slot_r;
+  logic                         rdout_valid_r;
+  slot_t                        rdout_slot_r;
 
   // Retirement
-  logic       [      DEPTH-1:0]            freeable;
-  logic                                    retire;
-  slot_t                                   retire_slot;
-  logic       [QUEUE_CNT_W-1:0]            count_r;
-  logic                                    aged_r;
+  logic       [      DEPTH-1:0] freeable;
+  logic                         retire;
+  slot_t                        retire_slot;
+  logic       [QUEUE_CNT_W-1:0] count_r;
+  logic                         aged_r;
 
-  // Picks and candidates
-  logic       [      PICKS-1:0][DEPTH-1:0] pick_req;
-  logic       [      PICKS-1:0][DEPTH-1:0] pick_grant;
-  col_cand_t                               wr_cand_r;
-  col_cand_t                               wr_cand_nxt;
-  col_cand_t                               rmw_cand_r;
-  col_cand_t                               rmw_cand_nxt;
-  row_cand_t                               row_cand_r;
-  row_cand_t                               row_cand_nxt;
-  slot_t                                   wr_pick;
-  slot_t                                   rmw_pick;
-  slot_t                                   row_pick;
-  logic       [      DEPTH-1:0]            hit_pending;
+  // Candidates
+  logic                         wr_cand_valid;
+  slot_t                        wr_cand_idx;
+  slot_t                        rmw_cand_idx;
+  logic       [      DEPTH-1:0] hit_pending;
 
   // Derive per-entry conditions
   always_comb begin
@@ -242,8 +228,6 @@ module qz_wq
       fwd_pend[e] = fwd_cnt_r[e] != '0;
       bank_open[e] = i_bank_state[bank[e]].open;
       hit_eff[e] = row_hit[e] && bank_open[e];
-      row_need[e] = valid_r[e] && !issued_r[e] && !hit_eff[e] && (complete[e] || needs_rmw[e]);
-      row_cmd_pre[e] = bank_open[e];
       hit_pending[e] = valid_r[e] && !issued_r[e] && hit_eff[e];
       done_hit[e] = i_iso_done.valid && addr_r[e] == i_iso_done.addr;
     end
@@ -282,11 +266,11 @@ module qz_wq
   assign free_slot = lowest(~valid_r);
 
   // A WR issuing this cycle closes its entry, so a same-cycle write opens a new one
-  assign wr_open_taken = i_wr_col_take && wr_cand_r.idx == wr_open_slot;
+  assign wr_open_taken = i_wr_col_take && wr_cand_idx == wr_open_slot;
   assign wr_merge_ok = wr_open_any && !wr_open_taken;
 
   // Accept a merge into a full queue only when no WR of that entry can issue now
-  assign room = has_free || (wr_open_any && !(wr_cand_r.valid && wr_cand_r.idx == wr_open_slot));
+  assign room = has_free || (wr_open_any && !(wr_cand_valid && wr_cand_idx == wr_open_slot));
 
   // The decoder cannot wait, so pending fills go ahead of host writes
   assign o_wr_ready = i_rst_n && pipe_ready && !fill_valid && room;
@@ -399,7 +383,7 @@ module qz_wq
       .i_op_mask       (op_mask),
       .i_op_data       (op_data),
       .o_busy          (busy),
-      .i_query_slot    (wr_cand_r.idx),
+      .i_query_slot    (wr_cand_idx),
       .o_query_busy    (wr_cand_busy),
       .i_rdout_valid   (rdout_valid_r),
       .i_rdout_slot    (rdout_slot_r),
@@ -428,7 +412,7 @@ module qz_wq
 
   always_ff @(posedge i_clk) begin
     if (i_wr_col_take) begin
-      rdout_slot_r <= wr_cand_r.idx;
+      rdout_slot_r <= wr_cand_idx;
     end
   end
 
@@ -489,11 +473,11 @@ module qz_wq
     end
 
     if (i_wr_col_take) begin
-      issued_nxt[wr_cand_r.idx] = 1'b1;
+      issued_nxt[wr_cand_idx] = 1'b1;
     end
 
     if (i_rmw_col_take) begin
-      rmw_out_nxt[rmw_cand_r.idx] = 1'b1;
+      rmw_out_nxt[rmw_cand_idx] = 1'b1;
     end
 
     if (fill_pop) begin
@@ -581,120 +565,39 @@ module qz_wq
       .o_row_hit        (row_hit)
   );
 
-  // Eligibility of each pick; the registered candidate sits out one pick
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      pick_req[PICK_WR][e] = valid_r[e] && !issued_r[e] && complete[e] && !busy[e]
-          && hit_eff[e] && i_can_wr[bank[e]] && !blk_hit_r[e]
-          && !(wr_cand_r.valid && wr_cand_r.idx == slot_t'(e));
-      pick_req[PICK_RMW][e] = needs_rmw[e] && hit_eff[e] && i_can_rd[bank[e]] && !blk_hit_r[e]
-          && !(rmw_cand_r.valid && rmw_cand_r.idx == slot_t'(e));
-      pick_req[PICK_ROW][e] = row_need[e] && (needs_rmw[e] || i_write_mode)
-          && (bank_open[e] ? i_can_pre[bank[e]] && (!i_bank_has_hit[bank[e]]
-              || aged[e] || fwd_pend[e]) : i_can_act[bank[e]])
-          && !(row_cand_r.valid && row_cand_r.idx == slot_t'(e));
-    end
-  end
-
-  qz_age_matrix #(
-      .ENTRIES(DEPTH),
-      .PICKS  (PICKS)
-  ) u_age (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_alloc_valid(wr_alloc),
-      .i_alloc_idx  (free_slot),
-      .i_req        (pick_req),
-      .o_grant      (pick_grant)
+  qz_wq_pick u_pick (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_alloc_valid  (wr_alloc),
+      .i_alloc_idx    (free_slot),
+      .i_entry_addr   (addr_r),
+      .i_valid        (valid_r),
+      .i_issued       (issued_r),
+      .i_complete     (complete),
+      .i_busy         (busy),
+      .i_needs_rmw    (needs_rmw),
+      .i_row_hit      (row_hit),
+      .i_aged         (aged),
+      .i_fwd_pend     (fwd_pend),
+      .i_blk_hit      (blk_hit_r),
+      .i_wr_cand_busy (wr_cand_busy),
+      .i_bank_state   (i_bank_state),
+      .i_can_act      (i_can_act),
+      .i_can_pre      (i_can_pre),
+      .i_can_rd       (i_can_rd),
+      .i_can_wr       (i_can_wr),
+      .i_bank_has_hit (i_bank_has_hit),
+      .i_write_mode   (i_write_mode),
+      .o_wr_col_cand  (o_wr_col_cand),
+      .i_wr_col_take  (i_wr_col_take),
+      .o_rmw_col_cand (o_rmw_col_cand),
+      .i_rmw_col_take (i_rmw_col_take),
+      .o_wq_row_cand  (o_wq_row_cand),
+      .i_wq_row_take  (i_wq_row_take),
+      .o_wr_cand_valid(wr_cand_valid),
+      .o_wr_cand_idx  (wr_cand_idx),
+      .o_rmw_cand_idx (rmw_cand_idx)
   );
-
-  assign wr_pick  = encode(pick_grant[PICK_WR]);
-  assign rmw_pick = encode(pick_grant[PICK_RMW]);
-  assign row_pick = encode(pick_grant[PICK_ROW]);
-
-  // Register the picks. The pick after a column command often finds nothing,
-  // because that command still blocks every bank in the cycle of the pick; an
-  // untaken candidate is then kept, so it can go a cycle later.
-  always_comb begin
-    wr_cand_nxt  = '0;
-    rmw_cand_nxt = '0;
-    row_cand_nxt = '0;
-    if (o_wr_col_cand.valid && !i_wr_col_take) begin
-      wr_cand_nxt = wr_cand_r;
-    end
-    if (o_rmw_col_cand.valid && !i_rmw_col_take) begin
-      rmw_cand_nxt = rmw_cand_r;
-    end
-    if (o_wq_row_cand.valid && !i_wq_row_take) begin
-      row_cand_nxt = row_cand_r;
-    end
-    if (|pick_grant[PICK_WR]) begin
-      wr_cand_nxt.valid = 1'b1;
-      wr_cand_nxt.idx   = wr_pick;
-      wr_cand_nxt.addr  = addr_r[wr_pick];
-    end
-    if (|pick_grant[PICK_RMW]) begin
-      rmw_cand_nxt.valid = 1'b1;
-      rmw_cand_nxt.idx   = rmw_pick;
-      rmw_cand_nxt.addr  = addr_r[rmw_pick];
-    end
-    if (|pick_grant[PICK_ROW]) begin
-      row_cand_nxt.valid = 1'b1;
-      row_cand_nxt.cmd   = row_cmd_pre[row_pick] ? ROW_PRE : ROW_ACT;
-      row_cand_nxt.idx   = row_pick;
-      row_cand_nxt.addr  = addr_r[row_pick];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_cand_r  <= '0;
-      rmw_cand_r <= '0;
-      row_cand_r <= '0;
-    end else begin
-      wr_cand_r  <= wr_cand_nxt;
-      rmw_cand_r <= rmw_cand_nxt;
-      row_cand_r <= row_cand_nxt;
-    end
-  end
-
-  // Hold back a candidate that changed since its pick, and give its urgency now
-  // The bank state is looked up with the address held in the candidate, which
-  // is the entry's own address while the entry is live. This keeps the
-  // per-entry bank lookups off the path into the scheduler.
-  logic wr_cand_open;
-  logic rmw_cand_open;
-  logic row_cand_open;
-  logic row_cand_hit;
-
-  assign wr_cand_open = i_bank_state[{
-    wr_cand_r.addr.rank, wr_cand_r.addr.bg, wr_cand_r.addr.bank
-  }].open;
-  assign rmw_cand_open = i_bank_state[{
-    rmw_cand_r.addr.rank, rmw_cand_r.addr.bg, rmw_cand_r.addr.bank
-  }].open;
-  assign row_cand_open = i_bank_state[{
-    row_cand_r.addr.rank, row_cand_r.addr.bg, row_cand_r.addr.bank
-  }].open;
-  assign row_cand_hit = row_hit[row_cand_r.idx] && row_cand_open;
-
-  always_comb begin
-    o_wr_col_cand = wr_cand_r;
-    o_wr_col_cand.valid = wr_cand_r.valid && valid_r[wr_cand_r.idx] && !issued_r[wr_cand_r.idx]
-        && !wr_cand_busy && row_hit[wr_cand_r.idx] && wr_cand_open && !blk_hit_r[wr_cand_r.idx];
-    o_wr_col_cand.urgent = aged[wr_cand_r.idx];
-    o_rmw_col_cand = rmw_cand_r;
-    o_rmw_col_cand.valid = rmw_cand_r.valid && needs_rmw[rmw_cand_r.idx]
-        && row_hit[rmw_cand_r.idx] && rmw_cand_open && !blk_hit_r[rmw_cand_r.idx];
-    o_rmw_col_cand.urgent = fwd_pend[rmw_cand_r.idx];
-    o_wq_row_cand = row_cand_r;
-    o_wq_row_cand.urgent = aged[row_cand_r.idx] || fwd_pend[row_cand_r.idx];
-    o_wq_row_cand.valid = row_cand_r.valid && valid_r[row_cand_r.idx]
-        && !issued_r[row_cand_r.idx] && !row_cand_hit
-        && (complete[row_cand_r.idx] || needs_rmw[row_cand_r.idx])
-        && (i_write_mode || needs_rmw[row_cand_r.idx])
-        && (row_cand_r.cmd == ROW_PRE) == row_cand_open;
-  end
 
   // Status
   always_ff @(posedge i_clk) begin
@@ -721,27 +624,6 @@ module qz_wq
   );
 
 `ifndef SYNTHESIS
-  // Candidates
-  a_wr_cand_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_cand_r.valid |-> wr_cand_busy == busy[wr_cand_r.idx])
-  else $error("busy check of the write candidate differs from the busy marks");
-
-  a_wr_cand_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_cand_r.valid && valid_r[wr_cand_r.idx] |-> wr_cand_r.addr == addr_r[wr_cand_r.idx])
-  else $error("write candidate address differs from its entry");
-
-  a_rmw_cand_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rmw_cand_r.valid && valid_r[rmw_cand_r.idx] |-> rmw_cand_r.addr == addr_r[rmw_cand_r.idx])
-  else $error("RMW candidate address differs from its entry");
-
-  a_row_cand_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_cand_r.valid && valid_r[row_cand_r.idx] |-> row_cand_r.addr == addr_r[row_cand_r.idx])
-  else $error("row candidate address differs from its entry");
-
   // Handshakes
   a_wr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -840,7 +722,7 @@ module qz_wq
 
   a_wr_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_wr_col_take |-> complete[wr_cand_r.idx] && !issued_r[wr_cand_r.idx])
+      i_wr_col_take |-> complete[wr_cand_idx] && !issued_r[wr_cand_idx])
   else $error("WR of an incomplete or issued entry");
 
   // Waiting RMW reads and isolation requests

@@ -6,5 +6,6 @@ rtl/qz_age_matrix.sv
 rtl/qz_bank_hits.sv
 rtl/qz_row_hit.sv
 rtl/qz_wq_merge.sv
+rtl/qz_wq_pick.sv
 rtl/qz_wq.sv
 dv/unit/wq/tb_qz_wq.sv
