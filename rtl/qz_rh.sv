@@ -89,6 +89,7 @@ module qz_rh
   logic evict_valid;
   logic [BANK_SEL_W-1:0] evict_bank;
   logic [ROW_W-1:0] evict_row;
+  logic [NUM_BANK_IDX-1:0] sweep_banks;
   logic table_clear_valid;
   logic [RANK_SEL_W-1:0] table_clear_rank;
   logic [BANK_SEL_W-1:0] table_clear_bank;
@@ -99,6 +100,7 @@ module qz_rh
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_threshold    (threshold),
+      .i_sweep_banks  (sweep_banks),
       .i_lookup_valid (lookup_valid),
       .i_lookup_rank  (lookup_rank),
       .i_lookup_bank  (lookup_bank),
@@ -145,6 +147,7 @@ module qz_rh
       .o_table_clear_valid(table_clear_valid),
       .o_table_clear_rank (table_clear_rank),
       .o_table_clear_bank (table_clear_bank),
+      .o_sweep_banks      (sweep_banks),
       .o_act_block        (o_act_block),
       .o_mitig_only       (o_mitig_only),
       .o_idle             (o_idle),

@@ -56,13 +56,9 @@ module qz_rh_count
 
   typedef logic [HASH_W-1:0] hash_t;
 
-  // Hashes of a row
+  // Hashes of a row, the second is the top nine bits
   function automatic hash_t hash0(input logic [ROW_W-1:0] row);
     return row[8:0] ^ {2'b00, row[15:9]};
-  endfunction
-
-  function automatic hash_t hash1(input logic [ROW_W-1:0] row);
-    return row[15:7];
   endfunction
 
   // Window counter and epoch
@@ -142,7 +138,7 @@ module qz_rh_count
     s1_bank_r    <= i_act_bank;
     s1_row_r     <= i_act_row;
     s1_hash_r[0] <= hash0(i_act_row);
-    s1_hash_r[1] <= hash1(i_act_row);
+    s1_hash_r[1] <= i_act_row[15:7];
     s2_rank_r    <= s1_rank_r;
     s2_bank_r    <= s1_bank_r;
     s2_row_r     <= s1_row_r;

@@ -37,6 +37,7 @@ module qz_rh_mitig
     output logic        [      RANK_SEL_W-1:0] o_table_clear_rank,
     output logic        [      BANK_SEL_W-1:0] o_table_clear_bank,
     // Status
+    output logic        [    NUM_BANK_IDX-1:0] o_sweep_banks,
     output logic        [    NUM_BANK_IDX-1:0] o_act_block,
     output logic                               o_mitig_only,
     output logic                               o_idle,
@@ -49,13 +50,12 @@ module qz_rh_mitig
 
   localparam int QUEUE_DEPTH = 8;
   localparam int QUEUE_IDX_W = $clog2(QUEUE_DEPTH);
-  localparam int QUEUE_CNT_W = QUEUE_IDX_W + 1;
+  localparam int TRIGGER_CNT_W = QUEUE_IDX_W + 1;
   localparam int MIN_FREE = 5;
   localparam int NEIGHBORS = 4;
   localparam int SWEEP_DEPTH = NUM_RANKS * BANKS_PER_RANK;
   localparam int SWEEP_IDX_W = $clog2(SWEEP_DEPTH);
   localparam int SWEEP_CNT_W = SWEEP_IDX_W + 1;
-  localparam int BANK_FULL_W = RANK_SEL_W + BANK_SEL_W;
 
   typedef struct packed {
     logic [RANK_SEL_W-1:0] rank;
@@ -71,6 +71,9 @@ module qz_rh_mitig
     return bits;
   endfunction
 
+  // Owner of the registered request
+  logic sweep_owns_r;
+
   // Trigger queue
   target_t [QUEUE_DEPTH-1:0] queue_r;
   logic [QUEUE_DEPTH-1:0] queue_valid_r;
@@ -79,14 +82,14 @@ module qz_rh_mitig
   logic [QUEUE_IDX_W-1:0] head_nxt;
   logic [QUEUE_IDX_W-1:0] tail_r;
   logic [QUEUE_IDX_W-1:0] tail_nxt;
-  logic [QUEUE_CNT_W-1:0] count_r;
-  logic [QUEUE_CNT_W-1:0] count_nxt;
+  logic [TRIGGER_CNT_W-1:0] count_r;
+  logic [TRIGGER_CNT_W-1:0] count_nxt;
   logic queue_full;
   logic push;
   logic pop;
   target_t head;
 
-  assign queue_full = (count_r == QUEUE_CNT_W'(QUEUE_DEPTH));
+  assign queue_full = (count_r == TRIGGER_CNT_W'(QUEUE_DEPTH));
   assign push = i_trigger_valid && !queue_full;
   assign head = queue_r[head_r];
 
@@ -103,7 +106,7 @@ module qz_rh_mitig
       queue_valid_nxt[tail_r] = 1'b1;
       tail_nxt = tail_r + 1'b1;
     end
-    count_nxt = count_r + QUEUE_CNT_W'(push) - QUEUE_CNT_W'(pop);
+    count_nxt = count_r + TRIGGER_CNT_W'(push) - TRIGGER_CNT_W'(pop);
   end
 
   always_ff @(posedge i_clk) begin
@@ -333,7 +336,6 @@ module qz_rh_mitig
   logic sweep_start;
   logic sweep_take;
   logic sweep_bank_open;
-  logic sweep_owns_r;
   aux_row_t sweep_req;
 
   assign sweep_head = sweep_fifo_r[sweep_head_r];
@@ -519,11 +521,12 @@ module qz_rh_mitig
   assign o_sweep_act = i_rh_row_take && sweep_owns_r && (rh_row_r.cmd == ROW_ACT);
 
   // Held banks and queue pressure
-  logic [QUEUE_CNT_W:0] used_places;
+  logic [TRIGGER_CNT_W:0] used_places;
 
-  assign used_places = {1'b0, count_r} + (QUEUE_CNT_W + 1)'(i_pending_count);
-  assign o_act_block = i_pending | queue_banks | sweep_pending_r | running_bit;
-  assign o_mitig_only = (used_places > (QUEUE_CNT_W + 1)'(QUEUE_DEPTH - MIN_FREE));
+  assign used_places = {1'b0, count_r} + (TRIGGER_CNT_W + 1)'(i_pending_count);
+  assign o_sweep_banks = sweep_pending_r | running_bit;
+  assign o_act_block = i_pending | queue_banks | o_sweep_banks;
+  assign o_mitig_only = (used_places > (TRIGGER_CNT_W + 1)'(QUEUE_DEPTH - MIN_FREE));
   assign o_idle = (count_r == '0) && (i_pending_count == '0) && (sweep_state_r == SW_IDLE) &&
       (sweep_count_r == '0);
   assign o_sweep_active = (sweep_state_r != SW_IDLE) || (sweep_count_r != '0);
@@ -554,12 +557,12 @@ module qz_rh_mitig
 
 `ifndef SYNTHESIS
   a_queue_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= QUEUE_CNT_W'(QUEUE_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= TRIGGER_CNT_W'(QUEUE_DEPTH))
   else $error("trigger queue overflow, %0d entries", count_r);
 
   a_trigger_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_trigger_valid |-> push || convert_bit & (sweep_pending_nxt | running_bit))
+      i_trigger_valid |-> push || ((convert_bit & (sweep_pending_nxt | running_bit)) != '0))
   else
     $error(
         "trigger of rank %0d bank %0d row %0d lost", i_trigger_rank, i_trigger_bank, i_trigger_row

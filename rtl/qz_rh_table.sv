@@ -11,6 +11,8 @@ module qz_rh_table
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  logic [RH_THRESHOLD_W-1:0] i_threshold,
+    // Banks waiting for or under a sweep
+    input  logic [  NUM_BANK_IDX-1:0] i_sweep_banks,
     // Lookup at t + 3
     input  logic                      i_lookup_valid,
     input  logic [    RANK_SEL_W-1:0] i_lookup_rank,
@@ -136,20 +138,26 @@ module qz_rh_table
 
   // Verdict: count, enter, evict and trigger
   entry_t [ENTRIES-1:0] v_entries;
-  entry_t hit_entry;
+  logic [COUNT_W-1:0] hit_count_old;
   candidate_t lowest;
   logic [COUNT_W-1:0] hit_count;
   logic [IDX_W-1:0] enter_idx;
   logic enter;
   logic exact_trigger;
   logic threshold_on;
+  logic covered;
 
   assign v_entries = table_r[v_rank_r];
-  assign hit_entry = v_entries[v_hit_idx_r];
-  assign hit_count = (hit_entry.count == COUNT_MAX) ? hit_entry.count : hit_entry.count + 1'b1;
+  assign hit_count_old = v_entries[v_hit_idx_r].count;
+  assign hit_count = (hit_count_old == COUNT_MAX) ? hit_count_old : hit_count_old + 1'b1;
   assign threshold_on = (i_threshold != '0);
+
+  // A bank that waits for its sweep takes no new trigger or entry, because
+  // the sweep refreshes every row of it
+  assign covered = i_sweep_banks[{v_rank_r, v_bank_r}];
   assign exact_trigger = v_valid_r && v_hit_r && threshold_on && (hit_count >= i_threshold);
-  assign enter = v_valid_r && !v_hit_r && threshold_on && (i_est >= EST_W'(i_threshold));
+  assign enter = v_valid_r && !v_hit_r && threshold_on && !covered &&
+      (i_est >= EST_W'(i_threshold));
 
   always_comb begin
     lowest = v_group_low_r[0];
@@ -185,6 +193,7 @@ module qz_rh_table
     end
   end
 
+  // Reset the valid bits and counts, the addresses need none
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int r = 0; r < NUM_RANKS; r++) begin
@@ -194,25 +203,11 @@ module qz_rh_table
         end
       end
     end else begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        for (int i = 0; i < ENTRIES; i++) begin
-          table_r[r][i].valid <= table_nxt[r][i].valid;
-          table_r[r][i].count <= table_nxt[r][i].count;
-        end
-      end
+      table_r <= table_nxt;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      for (int i = 0; i < ENTRIES; i++) begin
-        table_r[r][i].bank <= table_nxt[r][i].bank;
-        table_r[r][i].row  <= table_nxt[r][i].row;
-      end
-    end
-  end
-
-  assign o_trigger_valid = exact_trigger || enter;
+  assign o_trigger_valid = (exact_trigger && !covered) || enter;
   assign o_trigger_rank = v_rank_r;
   assign o_trigger_bank = v_bank_r;
   assign o_trigger_row = v_row_r;
