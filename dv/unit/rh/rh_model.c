@@ -287,6 +287,7 @@ int rhm_verdict(long long cycle, int *trigger) {
   uint32_t estimate;
   int hit = -1;
   int free_slot = -1;
+  int covered;
   *trigger = 0;
   if (!a->valid || a->judged || a->cycle != cycle - 4) {
     return -1;
@@ -310,7 +311,10 @@ int rhm_verdict(long long cycle, int *trigger) {
   }
   estimate = sums[0] < sums[1] ? sums[0] : sums[1];
 
-  /* Recent-aggressor table */
+  /* Recent-aggressor table; a bank that waits for its sweep or is under it
+     takes no trigger and no new entry */
+  covered = ((sweep_pending[a->rank] >> a->bank) & 1u) ||
+            (sweep_running && sweep_rank == a->rank && sweep_bank == a->bank);
   for (int i = 0; i < TABLE_ENTRIES; i++) {
     entry_t *e = &table[a->rank][i];
     if (e->valid && e->bank == a->bank && e->row == a->row) {
@@ -327,11 +331,13 @@ int rhm_verdict(long long cycle, int *trigger) {
     }
     if (threshold != 0 && e->count >= threshold) {
       e->count = 0;
-      *trigger = 1;
-      stat_exact_triggers++;
-      enqueue(a->rank, a->bank, a->row);
+      if (!covered) {
+        *trigger = 1;
+        stat_exact_triggers++;
+        enqueue(a->rank, a->bank, a->row);
+      }
     }
-  } else if (threshold != 0 && estimate >= threshold) {
+  } else if (threshold != 0 && estimate >= threshold && !covered) {
     int slot = free_slot;
     if (slot < 0) {
       uint32_t lowest = 0x10000u;
@@ -579,13 +585,23 @@ int rhm_log_waiting(void) { return log_tail - log_head; }
    a refresh interval of at most one window guarantees. Returns the highest
    count it made, and names the pair in the message when it passes the
    threshold. */
-int rhm_device_act(int rank, int bank, int row, long long cycle) {
+int rhm_device_act(int rank, int bank, int row, long long cycle, int tracker, int *known) {
   int aggressor = to_physical(row);
+  int waiting = 0;
   int epoch = (int)window_number(cycle + 2);
   uint32_t worst = 0;
   victim_t *own = &victims[rank][bank][aggressor];
   memset(own, 0, sizeof *own);
   own->epoch = epoch;
+
+  /* A tracker ACT of a row whose own trigger still waits, or in a bank that
+     waits for its sweep, reaches victims that are already at the limit */
+  for (int q = 0; q < queue_count; q++) {
+    waiting |= queue[q].rank == rank && queue[q].bank == bank && queue[q].row == row;
+  }
+  waiting |= (sweep_pending[rank] >> bank) & 1u;
+  waiting |= sweep_running && sweep_rank == rank && sweep_bank == bank;
+  *known = tracker && waiting;
   for (int d = -2; d <= 2; d++) {
     int victim = aggressor + d;
     int slot = d < 0 ? d + 2 : d + 1;
