@@ -16,7 +16,6 @@ rtl/qz_age_matrix.sv
 rtl/qz_bank_hits.sv
 rtl/qz_row_hit.sv
 rtl/qz_wq_merge.sv
-rtl/qz_wq_pick.sv
 rtl/qz_wq.sv
 rtl/qz_rq.sv
 rtl/qz_rank_timing.sv
@@ -28,6 +27,10 @@ rtl/qz_ecc_dec.sv
 rtl/qz_phy_if.sv
 rtl/qz_log_merge.sv
 rtl/qz_scrub.sv
+rtl/qz_rh_count.sv
+rtl/qz_rh_table.sv
+rtl/qz_rh_mitig.sv
+rtl/qz_rh.sv
 rtl/qz_subch.sv
 rtl/qz_adr.sv
 rtl/qz_dmc.sv
