@@ -877,6 +877,16 @@ request was refused is dropped, and the line is visited again on the next
 pass. A scrub read to a line under isolation waits for the block. Scrub reads
 stop during an ADR drain and while ``CTRL.ENABLE`` is 0.
 
+The reads of all ranks start together as a round. A round starts when
+``SCRUB_INTERVAL`` cycles have passed since the previous round started and
+every read of that round has ended, so slow reads delay the next round
+rather than overlap it. The first round starts ``SCRUB_INTERVAL`` cycles
+after ``CTRL.ENABLE`` is set. The count starts again when ``CTRL.ENABLE`` is
+cleared and holds during an ADR drain. A scrub read that has not been issued
+when scrubbing stops is forgotten, and its line is read in the next round. A
+scrub read whose bank is open on another row for host requests waits until
+it has waited ``STARVE_CAP`` cycles, and then precharges the bank.
+
 Row-hammer tracker
 ------------------
 
