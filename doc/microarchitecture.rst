@@ -350,6 +350,26 @@ scheduler refuses a host column request on the blocked line in the first
 cycle, so the block is exact. A read-queue entry counts its waits for the
 rule that a third uncorrectable pair returns poison.
 
+Only the waiting entries take the verified bit, so it always means that an
+isolation of the line ended after the read was issued. An entry that decides
+to wait in the cycle of an ``iso_done`` broadcast would miss it, so it is
+read again at once instead, with its verified bit set on a line match. Its
+request is still sent. A request that finds the register busy is refused and
+the entry waits all the same, because the busy request leads to an isolation
+whose end reads the entry again. The read queue chooses between poison and
+waiting for an uncorrectable pair with ``iso_busy`` of the cycle in which the
+second line returns. Waiting read-queue entries are not DRAM-bound, so they
+count neither for the direction nor for starvation, but they keep the queue
+from being empty.
+
+The write queue judges an RMW line when it returns, against the entry's
+strobes at the start of that cycle. A retry or a wait clears the outstanding
+read at once, and a fill passes the fill buffer as before, where it is dropped
+if a host write has made the entry full meanwhile. A line that is
+stored-poisoned, or uncorrectable twice after an isolation of its line, fills
+the entry poisoned. The command picks of the write queue (eligibility, age
+matrix and candidate registers) are split into ``qz_wq_pick``.
+
 PHY interface
 -------------
 
@@ -373,6 +393,17 @@ source ``SRC_SCRUB`` return to it. It retries an uncorrectable line once and
 requests isolations as the specification says. A new interval does not start
 before the previous reads have ended, so at most one read per rank is
 outstanding.
+
+Each rank is idle, wants a read, or has one out. A round sets every rank to
+want a read. The requests are formed again each cycle from the bank table and
+registered, the lowest rank first on each port, and a port rests for one
+cycle after its take. A PRE waits for the queues' hits (``bank_has_hit``)
+until the rank has wanted its read for more than ``STARVE_CAP`` cycles. The
+column request is dropped in the cycle of a matching ``blk``, and both
+requests are dropped in every cycle of drain mode or a disable. A returned
+line is matched to its rank by ``dec_line.rank``. The isolation request
+register is loaded only when free, and a scrub request that finds it busy is
+refused. ``o_pass`` is a one-cycle pulse after the wrap of the last rank.
 
 Row-hammer tracker
 ------------------
