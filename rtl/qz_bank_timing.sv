@@ -7,13 +7,13 @@ module qz_bank_timing
 ) (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
-    // The refresh interval, write latency and power-down timings are not used here
+    // The refresh interval and write latency are not used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  timing_t                                          i_timing,
     /* verilator lint_on UNUSEDSIGNAL */
     input  row_issue_t                                       i_row_issue,
     input  col_issue_t                                       i_col_issue,
-    input  logic                                             i_sr_load,
+    input  logic        [   NUM_RANKS-1:0]                   i_sr_load,
     // The banks of an absent rank are never reserved
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic        [NUM_BANK_IDX-1:0]                   i_reserve,
@@ -35,6 +35,8 @@ module qz_bank_timing
     output logic        [   NUM_RANKS-1:0][BANKS_PER_BG-1:0] o_can_refsb,
     output logic        [   NUM_RANKS-1:0]                   o_can_sre,
     output logic        [   NUM_RANKS-1:0]                   o_can_srx,
+    output logic        [   NUM_RANKS-1:0]                   o_can_pde,
+    output logic        [   NUM_RANKS-1:0]                   o_can_pdx,
     output logic        [   NUM_RANKS-1:0]                   o_rank_ready,
     output logic        [   NUM_RANKS-1:0]                   o_rank_open,
     output logic        [   NUM_RANKS-1:0][BANKS_PER_BG-1:0] o_index_open
@@ -67,6 +69,12 @@ module qz_bank_timing
 
   function automatic wait_t minus_one(input wait_t value);
     return (value == '0) ? '0 : value - 1'b1;
+  endfunction
+
+  // The tracker counts one ACT per rank every two cycles, so ACTs of a rank
+  // stay at least two cycles apart whatever tRRD holds
+  function automatic wait_t rrd_floor(input wait_t value);
+    return (value < wait_t'(2)) ? wait_t'(2) : value;
   endfunction
 
   // Register the timings that place an auto-precharge, and every timing less one
@@ -109,8 +117,8 @@ module qz_bank_timing
     timing_m1_r.rc       <= minus_one(i_timing.rc);
     timing_m1_r.rtp      <= minus_one(i_timing.rtp);
     timing_m1_r.wr       <= minus_one(i_timing.wr);
-    timing_m1_r.rrd_s    <= minus_one(i_timing.rrd_s);
-    timing_m1_r.rrd_l    <= minus_one(i_timing.rrd_l);
+    timing_m1_r.rrd_s    <= minus_one(rrd_floor(i_timing.rrd_s));
+    timing_m1_r.rrd_l    <= minus_one(rrd_floor(i_timing.rrd_l));
     timing_m1_r.faw      <= minus_one(i_timing.faw);
     timing_m1_r.ccd_s    <= minus_one(i_timing.ccd_s);
     timing_m1_r.ccd_l    <= minus_one(i_timing.ccd_l);
@@ -122,8 +130,11 @@ module qz_bank_timing
     timing_m1_r.rfc      <= minus_one(i_timing.rfc);
     timing_m1_r.rfcsb    <= minus_one(i_timing.rfcsb);
     timing_m1_r.refsbrd  <= minus_one(i_timing.refsbrd);
+    timing_m1_r.xp       <= minus_one(i_timing.xp);
     timing_m1_r.xs       <= minus_one(i_timing.xs);
     timing_m1_r.cksre    <= minus_one(i_timing.cksre);
+    timing_m1_r.cpded    <= minus_one(i_timing.cpded);
+    timing_m1_r.pd       <= minus_one(i_timing.pd);
   end
 
   // Flag the bank loads that pass the idle limits
@@ -189,6 +200,7 @@ module qz_bank_timing
   logic [NUM_RANKS-1:0] rank_refab_ok;
   logic [NUM_RANKS-1:0] rank_refsb_ok;
   logic [NUM_RANKS-1:0] rank_sre_ok;
+  logic [NUM_RANKS-1:0] rank_pdx_ok;
   logic [NUM_RANKS-1:0] rank_ready_next;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] rank_act_next;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] rank_rd_next;
@@ -205,7 +217,7 @@ module qz_bank_timing
         .i_col_issue (i_col_issue),
         .i_row_prev  (row_prev_r),
         .i_col_prev  (col_prev_r),
-        .i_sr_load   (i_sr_load),
+        .i_sr_load   (i_sr_load[r]),
         .o_ready     (rank_ready[r]),
         .o_act_ok    (rank_act_ok[r]),
         .o_rd_ok     (rank_rd_ok[r]),
@@ -214,6 +226,7 @@ module qz_bank_timing
         .o_refsb_ok  (rank_refsb_ok[r]),
         .o_sre_ok    (rank_sre_ok[r]),
         .o_srx_ok    (o_can_srx[r]),
+        .o_pdx_ok    (rank_pdx_ok[r]),
         .o_ready_next(rank_ready_next[r]),
         .o_act_next  (rank_act_next[r]),
         .o_rd_next   (rank_rd_next[r]),
@@ -472,6 +485,8 @@ module qz_bank_timing
     assign o_can_preab[r] = rank_ready[r] && (&rank_pre_idle);
     assign o_can_refab[r] = rank_refab_ok[r] && !(|rank_open) && (&rank_act_idle);
     assign o_can_sre[r] = rank_sre_ok[r] && !(|rank_open) && (&rank_act_idle);
+    assign o_can_pde[r] = rank_sre_ok[r] && !(|rank_open) && (&rank_act_idle);
+    assign o_can_pdx[r] = rank_pdx_ok[r];
 
     for (genvar i = 0; i < BANKS_PER_BG; i++) begin : g_index
       logic [NUM_BG-1:0] index_open;
@@ -552,10 +567,15 @@ module qz_bank_timing
       (i_row_issue.cmd == ROW_SRE) |-> o_can_sre[i_row_issue.rank])
   else $error("SRE while can_sre is low");
 
-  a_no_power_down :
+  a_pde_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_row_issue.cmd != ROW_PDE) && (i_row_issue.cmd != ROW_PDX))
-  else $error("power-down commands are not timed by this unit");
+      (i_row_issue.cmd == ROW_PDE) |-> o_can_pde[i_row_issue.rank])
+  else $error("PDE while can_pde is low");
+
+  a_pdx_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_row_issue.cmd == ROW_PDX) |-> o_can_pdx[i_row_issue.rank])
+  else $error("PDX while can_pdx is low");
 
   a_row_col_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -572,7 +592,7 @@ module qz_bank_timing
   logic [NUM_BANK_IDX-1:0] reserve_either;
 
   always_ff @(posedge i_clk) begin
-    quiet_r <= i_rst_n && (i_row_issue.cmd == ROW_NOP) && !i_col_issue.valid && !i_sr_load;
+    quiet_r <= i_rst_n && (i_row_issue.cmd == ROW_NOP) && !i_col_issue.valid && !(|i_sr_load);
     next_act_r <= o_next_act;
     next_pre_r <= o_next_pre;
     next_rd_r <= o_next_rd;

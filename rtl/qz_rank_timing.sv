@@ -24,6 +24,7 @@ module qz_rank_timing
     output logic                    o_refsb_ok,
     output logic                    o_sre_ok,
     output logic                    o_srx_ok,
+    output logic                    o_pdx_ok,
     output logic                    o_ready_next,
     output logic       [NUM_BG-1:0] o_act_next,
     output logic       [NUM_BG-1:0] o_rd_next,
@@ -72,6 +73,14 @@ module qz_rank_timing
   wait_t cksre_wait_nxt;
   logic in_sr_r;
   logic in_sr_nxt;
+  wait_t xp_wait_r;
+  wait_t xp_wait;
+  wait_t cpded_wait_r;
+  wait_t cpded_wait;
+  wait_t pd_wait_r;
+  wait_t pd_wait;
+  logic in_pd_r;
+  logic in_pd_nxt;
 
   // Decode last cycle's commands
   logic row_prev_here;
@@ -80,6 +89,8 @@ module qz_rank_timing
   logic refsb_prev;
   logic srx_prev;
   logic sre_prev;
+  logic pde_prev;
+  logic pdx_prev;
   logic col_prev_here;
   logic col_prev_other;
   logic rd_prev_here;
@@ -93,6 +104,8 @@ module qz_rank_timing
   assign refsb_prev     = row_prev_here && (i_row_prev.cmd == ROW_REFSB);
   assign srx_prev       = row_prev_here && (i_row_prev.cmd == ROW_SRX);
   assign sre_prev       = row_prev_here && (i_row_prev.cmd == ROW_SRE);
+  assign pde_prev       = row_prev_here && (i_row_prev.cmd == ROW_PDE);
+  assign pdx_prev       = row_prev_here && (i_row_prev.cmd == ROW_PDX);
   assign col_prev_here  = i_col_prev.valid && (i_col_prev.rank == RANK);
   assign col_prev_other = i_col_prev.valid && (i_col_prev.rank != RANK);
   assign rd_prev_here   = col_prev_here && (i_col_prev.cmd == COL_RD);
@@ -214,6 +227,17 @@ module qz_rank_timing
     xs_wait = next_wait(xs_wait_r, srx_prev, i_timing_m1.xs);
     cksre_wait = next_wait(cksre_wait_r, sre_prev, i_timing_m1.cksre);
     cksre_wait_nxt = cksre_wait;
+    xp_wait = next_wait(xp_wait_r, pdx_prev, i_timing_m1.xp);
+    cpded_wait = next_wait(cpded_wait_r, pde_prev, i_timing_m1.cpded);
+    pd_wait = next_wait(pd_wait_r, pde_prev, i_timing_m1.pd);
+
+    // Track power-down at once
+    in_pd_nxt = in_pd_r;
+    if ((i_row_issue.rank == RANK) && (i_row_issue.cmd == ROW_PDE)) begin
+      in_pd_nxt = 1'b1;
+    end else if ((i_row_issue.rank == RANK) && (i_row_issue.cmd == ROW_PDX)) begin
+      in_pd_nxt = 1'b0;
+    end
 
     // Track self-refresh at once, as the bank table tracks open rows
     in_sr_nxt = in_sr_r;
@@ -241,6 +265,10 @@ module qz_rank_timing
       xs_wait_r    <= '0;
       cksre_wait_r <= '0;
       in_sr_r      <= 1'b0;
+      xp_wait_r    <= '0;
+      cpded_wait_r <= '0;
+      pd_wait_r    <= '0;
+      in_pd_r      <= 1'b0;
     end else begin
       act_wait_r   <= act_wait;
       rd_wait_r    <= rd_wait;
@@ -251,6 +279,10 @@ module qz_rank_timing
       xs_wait_r    <= xs_wait;
       cksre_wait_r <= cksre_wait_nxt;
       in_sr_r      <= in_sr_nxt;
+      xp_wait_r    <= xp_wait;
+      cpded_wait_r <= cpded_wait;
+      pd_wait_r    <= pd_wait;
+      in_pd_r      <= in_pd_nxt;
     end
   end
 
@@ -259,7 +291,11 @@ module qz_rank_timing
   logic refresh_idle;
   logic faw_idle;
 
-  assign o_ready = !in_sr_r && idle_now(xs_wait_r, srx_prev, i_timing_m1.xs);
+  assign o_ready = !in_sr_r && !in_pd_r && idle_now(
+      xs_wait_r, srx_prev, i_timing_m1.xs
+  ) && idle_now(
+      xp_wait_r, pdx_prev, i_timing_m1.xp
+  );
   assign refresh_idle = idle_now(
       rfc_wait_r, refab_prev, i_timing_m1.rfc
   ) && idle_now(
@@ -279,15 +315,24 @@ module qz_rank_timing
 
   assign o_refab_ok = o_ready && idle_now(rfc_wait_r, refab_prev, i_timing_m1.rfc);
   assign o_refsb_ok = o_ready && refresh_idle;
-  assign o_sre_ok   = o_ready && refresh_idle;
-  assign o_srx_ok   = in_sr_r && idle_now(cksre_wait_r, sre_prev, i_timing_m1.cksre);
+  assign o_sre_ok = o_ready && refresh_idle;
+  assign o_srx_ok = in_sr_r && idle_now(cksre_wait_r, sre_prev, i_timing_m1.cksre);
+  assign o_pdx_ok = in_pd_r && idle_now(
+      cpded_wait_r, pde_prev, i_timing_m1.cpded
+  ) && idle_now(
+      pd_wait_r, pde_prev, i_timing_m1.pd
+  );
 
   // Rank readiness in the next cycle, before this cycle's commands
   logic act_rank_next;
   logic refresh_idle_next;
   logic faw_idle_next;
 
-  assign o_ready_next = !in_sr_r && idle_next(xs_wait_r, srx_prev, i_timing_m1.xs);
+  assign o_ready_next = !in_sr_r && !in_pd_r && idle_next(
+      xs_wait_r, srx_prev, i_timing_m1.xs
+  ) && idle_next(
+      xp_wait_r, pdx_prev, i_timing_m1.xp
+  );
   assign refresh_idle_next = idle_next(
       rfc_wait_r, refab_prev, i_timing_m1.rfc
   ) && idle_next(
@@ -348,6 +393,26 @@ module qz_rank_timing
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (xs_wait != '0) |-> !row_cmd_here && !col_here)
   else $error("command to a rank inside its exit time");
+
+  a_power_down_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      in_pd_r && (row_cmd_here || col_here) |-> row_cmd_here && (i_row_issue.cmd == ROW_PDX))
+  else $error("command other than PDX to a rank in power-down");
+
+  a_pdx_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_here && (i_row_issue.cmd == ROW_PDX) |-> o_pdx_ok)
+  else $error("PDX issued early or outside power-down");
+
+  a_pde_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_here && (i_row_issue.cmd == ROW_PDE) |-> o_sre_ok)
+  else $error("PDE issued against rank timing");
+
+  a_xp_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (xp_wait != '0) |-> !row_cmd_here && !col_here)
+  else $error("command to a rank inside its power-down exit time");
 
   // Without a command, this cycle's look-ahead is the next cycle's eligibility
   logic quiet_r;

@@ -18,6 +18,7 @@ module qz_refresh
     output row_cmd_e                    o_req_cmd,
     output logic     [      BANK_W-1:0] o_req_index,
     output logic                        o_forced,
+    output logic                        o_owed,
     output logic                        o_reserve_rank,
     output logic     [BANKS_PER_BG-1:0] o_reserve_index
 );
@@ -78,10 +79,14 @@ module qz_refresh
   end
 
   // Hold a refresh from its precharge to its REF
+  // A refresh that is not forced gives up its precharged banks as soon as the
+  // rank has work again, so a pulled-in REF never waits in front of requests.
   always_comb begin
     started_nxt = started_r;
     if (i_take) begin
       started_nxt = !ref_taken;
+    end else if (i_busy && !o_forced) begin
+      started_nxt = 1'b0;
     end
     if (!i_enable) begin
       started_nxt = 1'b0;
@@ -108,9 +113,10 @@ module qz_refresh
   logic pull_ok;
 
   assign owed = (debt_r > debt_t'(0));
+  assign o_owed = i_enable && owed;
   assign o_forced = i_enable && owed && (debt_r >= postpone_limit);
   assign pull_ok = (debt_r > pullin_floor);
-  assign o_req_valid = o_forced || started_r || (i_enable && !i_busy && pull_ok);
+  assign o_req_valid = o_forced || (i_enable && !i_busy && (started_r || pull_ok));
   assign o_req_index = index_r;
 
   always_comb begin
@@ -126,7 +132,7 @@ module qz_refresh
   // between its PRE and REF would cost the precharge and can repeat forever.
   logic reserve;
 
-  assign reserve = o_forced || started_r;
+  assign reserve = o_forced || (started_r && !i_busy);
 
   always_comb begin
     o_reserve_rank  = reserve && !i_samebank;
@@ -151,7 +157,7 @@ module qz_refresh
 
   a_reserve_forced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_reserve_rank || (o_reserve_index != '0)) |-> o_forced || started_r)
+      (o_reserve_rank || (o_reserve_index != '0)) |-> o_forced || (started_r && !i_busy))
   else $error("banks reserved without a forced or started refresh");
 
   a_started_settles :

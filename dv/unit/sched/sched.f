@@ -2,5 +2,7 @@ rtl/qz_pkg.sv
 rtl/qz_rank_timing.sv
 rtl/qz_bank_timing.sv
 rtl/qz_refresh.sv
+rtl/qz_power.sv
+rtl/qz_sched_arb.sv
 rtl/qz_sched.sv
 dv/unit/sched/tb_sched.sv

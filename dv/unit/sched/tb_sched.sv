@@ -10,13 +10,16 @@ module tb_sched;
 
   localparam int NUM_RANKS = 2;
   localparam int SLOTS = 16;
-  localparam int NUM_TESTS = 13;
+  localparam int NUM_TESTS = 22;
   localparam longint NEVER = -64'sd1000000000;
   localparam int DRAIN_LIMIT = 400000;
   localparam longint WATCHDOG_CYCLES = 64'd20000000;
   localparam longint PROGRESS_EVERY = 20000;
   localparam int STREAM_WARMUP = 200;
   localparam int STREAM_WINDOW = 2000;
+  localparam int PULLIN_WATCH = 5000;
+  localparam int PULLIN_QUIET = 64;
+  localparam int SR_HOLD_MAX = 600;
 
   // Clock and reset
   logic clk;
@@ -32,6 +35,7 @@ module tb_sched;
   sched_cfg_t cfg;
   logic enable;
   start_mode_e start_mode;
+  logic [NUM_RANKS-1:0] awake_ranks;
   logic phy_init_done;
   logic running;
   col_cand_t rd_col_cand;
@@ -64,6 +68,27 @@ module tb_sched;
   logic rd_credit_ok;
   row_issue_t row_issue;
   col_issue_t col_issue;
+  aux_row_t rh_row;
+  logic rh_row_take;
+  logic [NUM_BANK_IDX-1:0] rh_act_block;
+  logic rh_mitig_only;
+  logic rh_ready;
+  aux_row_t rec_row;
+  logic rec_row_take;
+  aux_col_t rec_col;
+  logic rec_col_take;
+  line_bcast_t rec_hold;
+  aux_row_t scrub_row;
+  logic scrub_row_take;
+  aux_col_t scrub_col;
+  logic scrub_col_take;
+  line_bcast_t blk;
+  logic drain;
+  logic drain_idle;
+  logic [PD_IDLE_W-1:0] pd_idle;
+  logic phy_idle;
+  power_state_t power_state;
+  logic sr_done;
 
   qz_sched #(
       .NUM_RANKS(NUM_RANKS)
@@ -74,6 +99,7 @@ module tb_sched;
       .i_cfg            (cfg),
       .i_enable         (enable),
       .i_start_mode     (start_mode),
+      .i_awake_ranks    (awake_ranks),
       .i_phy_init_done  (phy_init_done),
       .o_running        (running),
       .i_rd_col_cand    (rd_col_cand),
@@ -105,7 +131,28 @@ module tb_sched;
       .o_row_bcast      (row_bcast),
       .i_rd_credit_ok   (rd_credit_ok),
       .o_row_issue      (row_issue),
-      .o_col_issue      (col_issue)
+      .o_col_issue      (col_issue),
+      .i_rh_row         (rh_row),
+      .o_rh_row_take    (rh_row_take),
+      .i_rh_act_block   (rh_act_block),
+      .i_rh_mitig_only  (rh_mitig_only),
+      .i_rh_ready       (rh_ready),
+      .i_rec_row        (rec_row),
+      .o_rec_row_take   (rec_row_take),
+      .i_rec_col        (rec_col),
+      .o_rec_col_take   (rec_col_take),
+      .i_rec_hold       (rec_hold),
+      .i_scrub_row      (scrub_row),
+      .o_scrub_row_take (scrub_row_take),
+      .i_scrub_col      (scrub_col),
+      .o_scrub_col_take (scrub_col_take),
+      .i_blk            (blk),
+      .i_drain          (drain),
+      .i_drain_idle     (drain_idle),
+      .i_pd_idle        (pd_idle),
+      .i_phy_idle       (phy_idle),
+      .o_power_state    (power_state),
+      .o_sr_done        (sr_done)
   );
 
   // Random numbers, the same in every simulator
@@ -126,6 +173,21 @@ module tb_sched;
     return rand_range(0, 99) < percent;
   endfunction
 
+  // The requester and power stand-ins draw from a stream of their own, so the
+  // host traffic of a seed stays the same whatever they do
+  int unsigned aux_rng_state;
+
+  function automatic int aux_range(input int low, input int high);
+    aux_rng_state = aux_rng_state ^ (aux_rng_state << 13);
+    aux_rng_state = aux_rng_state ^ (aux_rng_state >> 17);
+    aux_rng_state = aux_rng_state ^ (aux_rng_state << 5);
+    return low + int'(aux_rng_state % $unsigned(high - low + 1));
+  endfunction
+
+  function automatic bit aux_chance(input int percent);
+    return aux_range(0, 99) < percent;
+  endfunction
+
   // Test settings
   typedef struct {
     int unsigned seed;
@@ -139,6 +201,14 @@ module tb_sched;
     int wr_rate;
     int partial_rate;
     int traffic_cycles;
+    int aux_rate;
+    int pd_idle;
+    int drains;
+    bit gaps;
+    bit early_writes;
+    bit split_ranks;
+    bit act_spacing;
+    int rh_wait;
   } test_t;
 
   test_t test;
@@ -217,8 +287,14 @@ module tb_sched;
       e.row  = rows_pool[bank_index(e.rank, e.bg, e.bank)][0];
       stream_next++;
     end
-    e.col = rand_range(0, (1 << COL_W) - 1);
+    e.col  = rand_range(0, (1 << COL_W) - 1);
     e.born = cycle;
+
+    // Reads to rank 0 keep read mode while the writes of rank 1 wait unseen
+    if (test.split_ranks) begin
+      e.rank = is_write ? NUM_RANKS - 1 : 0;
+      e.row  = rows_pool[bank_index(e.rank, e.bg, e.bank)][0];
+    end
     e.partial = is_write && chance(test.partial_rate);
     e.rmw_sent = 1'b0;
     e.rmw_ready_at = 0;
@@ -254,6 +330,16 @@ module tb_sched;
     int debt;
     int interval_count;
     int owed_cycles;
+    bit in_pd;
+    longint t_pde;
+    longint t_pdx;
+    longint sre_cycle;
+    bit refresh_on;
+    longint refi_left;
+    longint restart_at;
+    int spec_idle_run;
+    int pd_ready_run;
+    int pd_wake_run;
   } chk_rank_t;
 
   chk_bank_t cb[NUM_BANK_IDX];
@@ -288,7 +374,7 @@ module tb_sched;
       cb[b].ap_until = NEVER;
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
-      cr[r].in_sr   = resume;
+      cr[r].in_sr   = resume && !awake_ranks[r];
       cr[r].t_sre   = NEVER;
       cr[r].t_srx   = NEVER;
       cr[r].t_refab = NEVER;
@@ -307,14 +393,52 @@ module tb_sched;
       cr[r].debt = 0;
       cr[r].interval_count = 0;
       cr[r].owed_cycles = 0;
+      cr[r].in_pd = 1'b0;
+      cr[r].t_pde = NEVER;
+      cr[r].t_pdx = NEVER;
+      cr[r].sre_cycle = NEVER;
+      cr[r].refresh_on = 1'b0;
+      cr[r].refi_left = 0;
+      cr[r].restart_at = -1;
+      cr[r].spec_idle_run = 0;
+      cr[r].pd_ready_run = 0;
+      cr[r].pd_wake_run = 0;
     end
   endtask
 
-  // Every command needs a rank out of self-refresh and past its exit time
+  // Every command needs a rank out of self-refresh and power-down and past its exit time
   task automatic rank_awake(input int r, input longint d, input bit is_col);
     if (cr[r].in_sr) fail($sformatf("command to rank %0d in self-refresh", r));
+    if (cr[r].in_pd) fail($sformatf("command to rank %0d in power-down", r));
     need("tXS", d, cr[r].t_srx, int'(timing.xs), 1'b0, is_col);
+    need("tXP", d, cr[r].t_pdx, int'(timing.xp), 1'b0, is_col);
   endtask
+
+  // The tracker counts one ACT per rank every two cycles
+  function automatic int rrd_floor(input int value);
+    return (value < 2) ? 2 : value;
+  endfunction
+
+  // A refresh below its postponement limit is not forced
+  function automatic bit refresh_forced(input int r);
+    return cr[r].debt > 0 && cr[r].debt >= int'(cfg.ref_postpone);
+  endfunction
+
+  // Banks that the tracker or the recovery engine hold in this cycle
+  function automatic bit held_bank(input int b);
+    return rh_act_block[b] || (rec_hold.valid &&
+                               (int'({rec_hold.addr.rank, rec_hold.addr.bg, rec_hold.addr.bank}) == b));
+  endfunction
+
+  function automatic int host_entries_of_rank(input int r);
+    int n;
+    n = 0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (rq[s].valid && rq[s].rank == r) n++;
+      if (wq[s].valid && wq[s].rank == r) n++;
+    end
+    return n;
+  endfunction
 
   task automatic close_by_pre(input int b, input longint d, input string kind);
     if (cb[b].open) begin
@@ -333,11 +457,14 @@ module tb_sched;
     need({kind, " tRP"}, d, cb[b].t_pre, int'(timing.rp), 1'b0, 1'b0);
   endtask
 
+  bit cmd_seen;
+
   task automatic check_row(input row_issue_t ri, input longint c);
     longint d;
     int r;
     int b;
     d = 4 * c;
+    cmd_seen = 1'b1;
     r = int'(ri.rank);
     b = bank_index(r, int'(ri.bg), int'(ri.bank));
     if (r >= NUM_RANKS) begin
@@ -354,8 +481,8 @@ module tb_sched;
         need("tRP", d, cb[b].t_pre, int'(timing.rp), 1'b0, 1'b0);
         need("tRC", d, cb[b].t_act, int'(timing.rc), 1'b0, 1'b0);
         for (int g = 0; g < NUM_BG; g++) begin
-          need((g == int'(ri.bg)) ? "tRRD_L" : "tRRD_S", d, cr[r].t_act_bg[g],
-               ((g == int'(ri.bg)) ? int'(timing.rrd_l) : int'(timing.rrd_s)), 1'b0, 1'b0);
+          need((g == int'(ri.bg)) ? "tRRD_L" : "tRRD_S", d, cr[r].t_act_bg[g], rrd_floor(
+               (g == int'(ri.bg)) ? int'(timing.rrd_l) : int'(timing.rrd_s)), 1'b0, 1'b0);
         end
         need("tFAW", d, cr[r].act_hist[3], int'(timing.faw), 1'b0, 1'b0);
         need("tRFC", d, cr[r].t_refab, int'(timing.rfc), 1'b0, 1'b0);
@@ -389,6 +516,7 @@ module tb_sched;
         for (int k = 0; k < BANKS_PER_RANK; k++) refresh_ready(r * BANKS_PER_RANK + k, d, "REFab");
         need("tRFC", d, cr[r].t_refab, int'(timing.rfc), 1'b0, 1'b0);
         if (cfg.ref_samebank) fail("REFab in same-bank mode");
+        check_pullin(r);
         cr[r].t_refab = d;
         cr[r].debt--;
       end
@@ -401,6 +529,7 @@ module tb_sched;
         if (int'(ri.bank) != cr[r].refsb_count % BANKS_PER_BG) begin
           fail($sformatf("REFsb to bank index %0d out of turn", ri.bank));
         end
+        if (cr[r].refsb_count % BANKS_PER_BG == 0) check_pullin(r);
         cr[r].refsb_count++;
         if (cr[r].refsb_count % BANKS_PER_BG == 0) cr[r].debt--;
         cr[r].t_refsb[ri.bank] = d;
@@ -409,14 +538,50 @@ module tb_sched;
       ROW_SRE: begin
         rank_awake(r, d, 1'b0);
         for (int k = 0; k < BANKS_PER_RANK; k++) refresh_ready(r * BANKS_PER_RANK + k, d, "SRE");
+        need("SRE tRFC", d, cr[r].t_refab, int'(timing.rfc), 1'b0, 1'b0);
+        for (int i = 0; i < BANKS_PER_BG; i++) begin
+          need("SRE tRFCsb", d, cr[r].t_refsb[i], int'(timing.rfcsb), 1'b0, 1'b0);
+        end
+        if (!drain || !drain_idle) fail($sformatf("SRE to rank %0d outside a drained ADR", r));
         cr[r].in_sr = 1'b1;
         cr[r].t_sre = d;
+        cr[r].sre_cycle = c;
+        cr[r].refresh_on = 1'b0;
+        cr[r].debt = 0;
+        cr[r].refsb_count = 0;
       end
       ROW_SRX: begin
         if (!cr[r].in_sr) fail($sformatf("SRX to rank %0d outside self-refresh", r));
+        if (drain) fail($sformatf("SRX to rank %0d during an ADR drain", r));
         need("tCKSRE", d, cr[r].t_sre, int'(timing.cksre), 1'b0, 1'b0);
         cr[r].in_sr = 1'b0;
         cr[r].t_srx = d;
+        if (first_run_cycle >= 0) cr[r].restart_at = c + 1;
+      end
+      ROW_PDE: begin
+        rank_awake(r, d, 1'b0);
+        for (int k = 0; k < BANKS_PER_RANK; k++) refresh_ready(r * BANKS_PER_RANK + k, d, "PDE");
+        need("PDE tRFC", d, cr[r].t_refab, int'(timing.rfc), 1'b0, 1'b0);
+        for (int i = 0; i < BANKS_PER_BG; i++) begin
+          need("PDE tRFCsb", d, cr[r].t_refsb[i], int'(timing.rfcsb), 1'b0, 1'b0);
+        end
+        if (pd_idle == '0) fail("PDE with power-down off");
+        if (drain) fail("PDE during an ADR drain");
+        if (!phy_idle) fail("PDE with reads or write data at the PHY");
+        if (!spec_idle_now(r) || cr[r].spec_idle_run < int'(pd_idle)) begin
+          fail($sformatf(
+               "PDE to rank %0d after %0d idle cycles, PD_IDLE %0d", r, cr[r].spec_idle_run, pd_idle
+               ));
+        end
+        cr[r].in_pd = 1'b1;
+        cr[r].t_pde = d;
+      end
+      ROW_PDX: begin
+        if (!cr[r].in_pd) fail($sformatf("PDX to rank %0d outside power-down", r));
+        need("tCPDED", d, cr[r].t_pde, int'(timing.cpded), 1'b0, 1'b0);
+        need("tPD", d, cr[r].t_pde, int'(timing.pd), 1'b0, 1'b0);
+        cr[r].in_pd = 1'b0;
+        cr[r].t_pdx = d;
       end
       default: begin
         fail($sformatf("unexpected row command %0d", ri.cmd));
@@ -450,8 +615,8 @@ module tb_sched;
         (ri.bank == ci.bank)) begin
       fail("column command to a bank index that takes PREsb or REFsb");
     end
-    if ((ri.cmd == ROW_PREAB || ri.cmd == ROW_REFAB || ri.cmd == ROW_SRE || ri.cmd == ROW_PDE) &&
-        (int'(ri.rank) == r)) begin
+    if ((ri.cmd == ROW_PREAB || ri.cmd == ROW_REFAB || ri.cmd == ROW_SRE || ri.cmd == ROW_PDE ||
+         ri.cmd == ROW_PDX || ri.cmd == ROW_SRX) && (int'(ri.rank) == r)) begin
       fail("column command to a rank that takes a rank-wide command");
     end
 
@@ -512,8 +677,10 @@ module tb_sched;
           (p - cb[b].t_wr >= min_clocks(int'(timing.wr), 1'b1, 1'b0));
 
       // Close the row exactly when no other queued request hits it
+      // A held bank stays as its owner left it
       if (ci.ap && other_hit) fail($sformatf("auto-precharge on bank %0d with other hits", b));
-      if (!ci.ap && !other_hit && ap_legal) begin
+      if (ci.ap && held_bank(b)) fail($sformatf("auto-precharge on held bank %0d", b));
+      if (!ci.ap && !other_hit && ap_legal && !held_bank(b)) begin
         fail($sformatf("auto-precharge missed on bank %0d", b));
       end
       if (ci.ap) begin
@@ -580,6 +747,7 @@ module tb_sched;
     int b;
     b = int'({col_issue.rank, col_issue.bg, col_issue.bank});
     if (rd_col_take) return rq_hit_multi[b] || wq_hit_any[b];
+    if (rec_col_take || scrub_col_take) return rq_hit_any[b] || wq_hit_any[b];
     return wq_hit_multi[b] || rq_hit_any[b];
   endfunction
 
@@ -587,7 +755,8 @@ module tb_sched;
   task automatic check_takes(output int col_row);
     int takes;
     col_row = -1;
-    takes   = int'(rd_col_take) + int'(wr_col_take) + int'(rmw_col_take);
+    takes = int'(rd_col_take) + int'(wr_col_take) + int'(rmw_col_take) + int'(rec_col_take) +
+        int'(scrub_col_take);
     if (takes > 1) fail("two column takes");
     if (col_issue.valid != (takes == 1)) fail("column command without exactly one take");
     if (rd_col_take) begin
@@ -620,7 +789,46 @@ module tb_sched;
       if (!write_mode) fail("WR in read mode");
       col_row = wq[int'(wr_col_cand.idx)].row;
     end
-    if (rd_row_take && wq_row_take) fail("two row takes");
+    if (rec_col_take) begin
+      if (!rec_col.valid || col_issue.cmd != rec_col.cmd || col_issue.src != SRC_RECOVERY ||
+          col_issue.raw != rec_col.raw || col_issue.col != rec_col.addr.col ||
+          {col_issue.rank, col_issue.bg, col_issue.bank} !=
+          {rec_col.addr.rank, rec_col.addr.bg, rec_col.addr.bank}) begin
+        fail("recovery column command does not match its request");
+      end
+      if (rec_col.cmd == COL_RD && !rd_credit_ok) fail("recovery RD without read credit");
+      col_row = int'(rec_col.addr.row);
+    end
+    if (scrub_col_take) begin
+      if (!scrub_col.valid || col_issue.cmd != COL_RD || col_issue.src != SRC_SCRUB ||
+          col_issue.raw || col_issue.col != scrub_col.addr.col ||
+          {col_issue.rank, col_issue.bg, col_issue.bank} !=
+          {scrub_col.addr.rank, scrub_col.addr.bg, scrub_col.addr.bank}) begin
+        fail("scrub RD does not match its request");
+      end
+      if (!rd_credit_ok) fail("scrub RD without read credit");
+      if (drain) fail("scrub RD during an ADR drain");
+      col_row = int'(scrub_col.addr.row);
+    end
+    if ((rd_col_take || wr_col_take || rmw_col_take) && col_issue.raw) begin
+      fail("host column command marked raw");
+    end
+    if (drain && (rd_col_take || rd_row_take)) fail("host read command during an ADR drain");
+    if (drain && scrub_row_take) fail("scrub row command during an ADR drain");
+    if (blk.valid && col_issue.valid && (rd_col_take || wr_col_take || rmw_col_take)) begin
+      if ((rd_col_take && rd_col_cand.addr == blk.addr) ||
+          (wr_col_take && wr_col_cand.addr == blk.addr) ||
+          (rmw_col_take && rmw_col_cand.addr == blk.addr)) begin
+        fail("host column command on the blocked line");
+      end
+    end
+    if (int'(rd_row_take) + int'(wq_row_take) + int'(rh_row_take) + int'(rec_row_take) +
+        int'(scrub_row_take) > 1) begin
+      fail("two row takes");
+    end
+    check_aux_row("tracker", rh_row_take, rh_row);
+    check_aux_row("recovery", rec_row_take, rec_row);
+    check_aux_row("scrub", scrub_row_take, scrub_row);
     if (rd_row_take && (row_issue.cmd != rd_row_cand.cmd || row_issue.row != rd_row_cand.addr.row ||
                         {row_issue.rank, row_issue.bg, row_issue.bank} !=
                         {rd_row_cand.addr.rank, rd_row_cand.addr.bg, rd_row_cand.addr.bank})) begin
@@ -631,11 +839,20 @@ module tb_sched;
                         {wq_row_cand.addr.rank, wq_row_cand.addr.bg, wq_row_cand.addr.bank})) begin
       fail("write-queue row command does not match its candidate");
     end
-    if ((row_issue.cmd == ROW_ACT || row_issue.cmd == ROW_PRE) && !rd_row_take && !wq_row_take) begin
+    if ((row_issue.cmd == ROW_ACT || row_issue.cmd == ROW_PRE) && !rd_row_take && !wq_row_take &&
+        !rh_row_take && !rec_row_take && !scrub_row_take) begin
       fail("ACT or PRE without a take");
     end
     if (row_bcast_valid != (row_issue.cmd != ROW_NOP) || (row_bcast_valid && row_bcast != row_issue)) begin
       fail("row broadcast differs from the row command");
+    end
+  endtask
+
+  task automatic check_aux_row(input string who, input logic take, input aux_row_t req);
+    if (take && (!req.valid || row_issue.cmd != req.cmd || row_issue.row != req.addr.row ||
+                 {row_issue.rank, row_issue.bg, row_issue.bank} !=
+                 {req.addr.rank, req.addr.bg, req.addr.bank})) begin
+      fail({who, " row command does not match its request"});
     end
   endtask
 
@@ -841,6 +1058,418 @@ module tb_sched;
     rd_credit_nxt = test.stream || chance(85);
   endtask
 
+  // Tracker, recovery and scrub stand-ins
+  // Each keeps one job and derives its request from the checker's bank table,
+  // which already holds the commands of this cycle.
+  typedef struct {
+    bit active;
+    int rank;
+    int bg;
+    int bank;
+    int row;
+    int col;
+    int step;
+    int steps;
+    bit flag;
+    longint wait_until;
+  } job_t;
+
+  localparam int REC_STEPS = 6;
+
+  job_t rh_job;
+  job_t rec_job;
+  job_t scrub_job;
+  longint counted_until[NUM_BANK_IDX];
+  aux_row_t rh_row_nxt;
+  aux_row_t rec_row_nxt;
+  aux_col_t rec_col_nxt;
+  aux_row_t scrub_row_nxt;
+  aux_col_t scrub_col_nxt;
+  line_bcast_t rec_hold_nxt;
+  logic [NUM_BANK_IDX-1:0] rh_act_block_nxt;
+  logic rh_mitig_only_nxt;
+  logic drain_idle_nxt;
+  logic phy_idle_nxt;
+  longint phy_busy_until;
+  longint last_wr_cycle;
+  int jobs_done;
+  int pullins;
+  int pullins_early;
+  int power_downs;
+  int adr_run;
+
+  function automatic int job_bank(input job_t j);
+    return bank_index(j.rank, j.bg, j.bank);
+  endfunction
+
+  function automatic bit job_on_rank(input job_t j, input int r);
+    return j.active && j.rank == r;
+  endfunction
+
+  function automatic dram_addr_t job_addr(input job_t j);
+    dram_addr_t a;
+    a.rank = RANK_W'(j.rank);
+    a.bg   = BG_W'(j.bg);
+    a.bank = BANK_W'(j.bank);
+    a.row  = ROW_W'(j.row);
+    a.col  = COL_W'(j.col);
+    return a;
+  endfunction
+
+  function automatic void new_job(output job_t j, input int steps);
+    j.active = 1'b1;
+    j.rank = aux_range(0, NUM_RANKS - 1);
+    j.bg = aux_range(0, NUM_BG - 1);
+    j.bank = aux_range(0, BANKS_PER_BG - 1);
+    j.row = rows_pool[bank_index(j.rank, j.bg, j.bank)][aux_range(0, 2)];
+    j.col = aux_range(0, (1 << COL_W) - 1);
+    j.step = 0;
+    j.steps = steps;
+    j.flag = aux_chance(30);
+    j.wait_until = cycle;
+  endfunction
+
+  // Recovery steps: RD, raw WR, raw RD, raw WR, raw RD, restore WR
+  function automatic bit rec_raw(input job_t j);
+    return (j.step >= 1 && j.step <= 4) || (j.step == REC_STEPS - 1 && j.flag);
+  endfunction
+
+  // Queue host requests on the line that an isolation blocks
+  task automatic put_host_on_line(input job_t j);
+    for (int s = 0; s < SLOTS; s++) begin
+      if (aux_chance(
+              50
+          ) && !rq[s].valid && !(rd_col_cand.valid && rd_col_cand.idx == WQ_IDX_W'(s)) &&
+              !(rd_row_cand.valid && rd_row_cand.idx == WQ_IDX_W'(s))) begin
+        new_entry(rq[s], 1'b0);
+        {rq[s].rank, rq[s].bg, rq[s].bank, rq[s].row, rq[s].col} = {
+          j.rank, j.bg, j.bank, j.row, j.col
+        };
+        generated++;
+        break;
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (aux_chance(
+              50
+          ) && !wq[s].valid && !(wr_col_cand.valid && wr_col_cand.idx == WQ_IDX_W'(s)) &&
+              !(rmw_col_cand.valid && rmw_col_cand.idx == WQ_IDX_W'(s)) &&
+              !(wq_row_cand.valid && wq_row_cand.idx == WQ_IDX_W'(s))) begin
+        new_entry(wq[s], 1'b1);
+        {wq[s].rank, wq[s].bg, wq[s].bank, wq[s].row, wq[s].col} = {
+          j.rank, j.bg, j.bank, j.row, j.col
+        };
+        generated++;
+        break;
+      end
+    end
+  endtask
+
+  task automatic start_jobs();
+    if (!traffic_on || test.aux_rate == 0) return;
+    if (!rh_job.active && aux_range(0, 999) < test.aux_rate) begin
+      new_job(rh_job, 2 * aux_range(1, 4));
+    end
+    if (!rec_job.active && aux_range(0, 999) < test.aux_rate) begin
+      new_job(rec_job, REC_STEPS);
+      rec_job.wait_until = cycle + longint'(timing.wl) + 2;
+      put_host_on_line(rec_job);
+    end
+    if (!scrub_job.active && aux_range(0, 999) < test.aux_rate) new_job(scrub_job, 1);
+  endtask
+
+  // Advance the jobs by their takes
+  task automatic apply_aux_takes();
+    if (row_issue.cmd == ROW_ACT) begin
+      counted_until[bank_index(int'(row_issue.rank), int'(row_issue.bg), int'(row_issue.bank))] =
+          cycle + 4;
+    end
+    if (rh_row_take && (rh_row.cmd == ROW_ACT || rh_job.step % 2 == 1)) rh_job.step++;
+    if (rec_col_take) begin
+      rec_job.wait_until = cycle +
+          ((rec_col.cmd == COL_RD) ? longint'(aux_range(3, 12)) : longint'(timing.wl) + 2);
+      rec_job.step++;
+      if (rec_job.step == REC_STEPS) begin
+        rec_job.active = 1'b0;
+        jobs_done++;
+      end
+    end
+    if (scrub_col_take) begin
+      scrub_job.active = 1'b0;
+      jobs_done++;
+    end
+    if (col_issue.valid) begin
+      longint busy;
+      busy = (col_issue.cmd == COL_RD) ? cycle + longint'(aux_range(4, 20)) :
+          cycle + longint'(timing.wl) + 2;
+      if (busy > phy_busy_until) phy_busy_until = busy;
+      if (col_issue.cmd == COL_WR) last_wr_cycle = cycle;
+    end
+  endtask
+
+  // A column request goes out now and then on a stale row, which must not issue
+  function automatic aux_col_t line_col_req(input job_t j, input col_cmd_e cmd, input bit raw);
+    aux_col_t q;
+    int b;
+    q = '0;
+    b = job_bank(j);
+    if (cb[b].open && (cb[b].row == j.row || aux_chance(20))) begin
+      q.valid = 1'b1;
+      q.cmd   = cmd;
+      q.raw   = raw;
+      q.addr  = job_addr(j);
+    end
+    return q;
+  endfunction
+
+  task automatic form_aux_requests();
+    int b;
+    rh_row_nxt = '0;
+    rec_row_nxt = '0;
+    rec_col_nxt = '0;
+    scrub_row_nxt = '0;
+    scrub_col_nxt = '0;
+    rec_hold_nxt = '0;
+    rh_mitig_only_nxt = 1'b0;
+    for (int k = 0; k < NUM_BANK_IDX; k++) rh_act_block_nxt[k] = cycle < counted_until[k];
+
+    // Tracker: ACT and PRE pairs on neighbour rows, bank held throughout
+    if (rh_job.active) begin
+      b = job_bank(rh_job);
+      if (rh_job.step % 2 == 1 && !cb[b].open) rh_job.step++;
+      if (rh_job.step >= rh_job.steps) begin
+        rh_job.active = 1'b0;
+        jobs_done++;
+      end
+    end
+    if (rh_job.active) begin
+      b = job_bank(rh_job);
+      rh_act_block_nxt[b] = 1'b1;
+      rh_mitig_only_nxt = rh_job.flag;
+      rh_row_nxt.valid = 1'b1;
+      rh_row_nxt.cmd = cb[b].open ? ROW_PRE : ROW_ACT;
+      rh_row_nxt.addr = job_addr(rh_job);
+      rh_row_nxt.addr.row = ROW_W'(rh_job.row + rh_job.step / 2 + 1);
+    end
+
+    // Recovery: one command at a time on its line, bank held throughout
+    if (rec_job.active) begin
+      b = job_bank(rec_job);
+      rec_hold_nxt.valid = 1'b1;
+      rec_hold_nxt.addr = job_addr(rec_job);
+      if (cycle >= rec_job.wait_until) begin
+        rec_col_nxt =
+            line_col_req(rec_job, (rec_job.step % 2 == 1) ? COL_WR : COL_RD, rec_raw(rec_job));
+        if (!rec_col_nxt.valid) begin
+          rec_row_nxt.valid = 1'b1;
+          rec_row_nxt.cmd   = cb[b].open ? ROW_PRE : ROW_ACT;
+          rec_row_nxt.addr  = job_addr(rec_job);
+        end
+      end
+    end
+
+    // Scrub: one read, closing a row only where no queue has hits
+    if (scrub_job.active) begin
+      b = job_bank(scrub_job);
+      scrub_col_nxt = line_col_req(scrub_job, COL_RD, 1'b0);
+      if (!scrub_col_nxt.valid && (!cb[b].open || !bank_has_hit[b])) begin
+        scrub_row_nxt.valid = 1'b1;
+        scrub_row_nxt.cmd   = cb[b].open ? ROW_PRE : ROW_ACT;
+        scrub_row_nxt.addr  = job_addr(scrub_job);
+      end
+    end
+
+    drain_idle_nxt = drain && !rec_job.active && !rh_job.active &&
+        cycle >= last_wr_cycle + longint'(timing.wl) + 2;
+    for (int s = 0; s < SLOTS; s++) if (wq[s].valid) drain_idle_nxt = 1'b0;
+    phy_idle_nxt = cycle >= phy_busy_until;
+  endtask
+
+  // Rules of the requesters, the held banks and the ADR drain
+  function automatic bit aux_row_eligible(input aux_row_t q);
+    int b;
+    b = int'({q.addr.rank, q.addr.bg, q.addr.bank});
+    if (!q.valid || !u_dut.serving || u_dut.rank_asleep[q.addr.rank]) return 1'b0;
+    if (col_issue.valid && int'({col_issue.rank, col_issue.bg, col_issue.bank}) == b) return 1'b0;
+    if (q.cmd == ROW_ACT) return u_dut.can_act[b];
+    if (q.cmd == ROW_PRE) return u_dut.can_pre[b];
+    return 1'b0;
+  endfunction
+
+  task automatic check_requesters();
+    int b;
+    int r;
+    bit rh_ok;
+    bit rec_ok;
+    bit rec_col_ok;
+    b = bank_index(int'(row_issue.rank), int'(row_issue.bg), int'(row_issue.bank));
+    r = int'(row_issue.rank);
+    if (row_issue.cmd == ROW_ACT && !rh_row_take) begin
+      if (rh_act_block[b]) fail($sformatf("ACT to bank %0d that the tracker blocks", b));
+      if (rh_mitig_only) fail("ACT of another requester while only mitigation ACTs may issue");
+    end
+    if ((row_issue.cmd == ROW_ACT || row_issue.cmd == ROW_PRE) && !rh_row_take && rh_act_block[b]) begin
+      fail($sformatf("row command of a lower requester to bank %0d that the tracker holds", b));
+    end
+    if ((row_issue.cmd == ROW_ACT || row_issue.cmd == ROW_PRE) &&
+        (rd_row_take || wq_row_take || scrub_row_take) && rec_hold.valid &&
+        int'({rec_hold.addr.rank, rec_hold.addr.bg, rec_hold.addr.bank}) == b) begin
+      fail($sformatf("row command of a lower requester to bank %0d that recovery holds", b));
+    end
+    if ((row_issue.cmd == ROW_PREAB || row_issue.cmd == ROW_PRESB) && !drain && !refresh_forced(
+            r
+        )) begin
+      for (int k = 0; k < BANKS_PER_RANK; k++) begin
+        int kb;
+        kb = r * BANKS_PER_RANK + k;
+        if ((row_issue.cmd == ROW_PREAB || k % BANKS_PER_BG == int'(row_issue.bank)) &&
+            cb[kb].open && held_bank(
+                kb
+            )) begin
+          fail($sformatf("refresh below its limit precharged held bank %0d", kb));
+        end
+      end
+    end
+    if (drain && drain_idle && (row_issue.cmd == ROW_ACT || col_issue.valid)) begin
+      fail("ACT or column command after the drain finished");
+    end
+
+    // Fixed priorities of the tracker and the recovery engine
+    rh_ok = aux_row_eligible(rh_row);
+    rec_ok = aux_row_eligible(rec_row) &&
+        !rh_act_block[{rec_row.addr.rank, rec_row.addr.bg, rec_row.addr.bank}] &&
+        !(rh_mitig_only && rec_row.cmd == ROW_ACT);
+    if (rh_ok && !rh_row_take && (rec_row_take || rd_row_take || wq_row_take || scrub_row_take)) begin
+      fail("tracker request lost the row slot to a lower requester");
+    end
+    if (rec_ok && !rec_row_take && (rd_row_take || wq_row_take || scrub_row_take)) begin
+      fail("recovery request lost the row slot to a lower requester");
+    end
+    b = int'({rec_col.addr.rank, rec_col.addr.bg, rec_col.addr.bank});
+    rec_col_ok = rec_col.valid && u_dut.serving && !u_dut.rank_asleep[rec_col.addr.rank] &&
+        bank_state[b].open && bank_state[b].row == rec_col.addr.row && !u_dut.reserve[b] &&
+        ((rec_col.cmd == COL_RD) ? (u_dut.can_rd[b] && rd_credit_ok) : u_dut.can_wr[b]);
+    if (rec_col_ok && !rec_col_take &&
+        (rd_col_take || wr_col_take || rmw_col_take || scrub_col_take)) begin
+      fail("recovery column request lost the column slot to a lower requester");
+    end
+  endtask
+
+  // A pull-in REF waits until no host request for the rank is queued
+  task automatic check_pullin(input int r);
+    if (cr[r].debt > 0) return;
+    pullins++;
+    if (cycle - first_run_cycle < PULLIN_WATCH) pullins_early++;
+    if (host_entries_of_rank(r) != 0) begin
+      fail($sformatf(
+           "pull-in REF to rank %0d with %0d host requests queued", r, host_entries_of_rank(r)));
+    end
+  endtask
+
+  // Idle as the power-down rule counts it
+  function automatic bit spec_idle_now(input int r);
+    if (host_entries_of_rank(r) != 0 || !phy_idle) return 1'b0;
+    if (job_on_rank(rh_job, r) || job_on_rank(rec_job, r) || job_on_rank(scrub_job, r)) return 1'b0;
+    for (int k = 0; k < BANKS_PER_RANK; k++) if (cb[r*BANKS_PER_RANK+k].open) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  int pd_entry_bound;
+  int pd_wake_bound;
+  int sr_bound;
+
+  // Power state, self-refresh report and the liveness of power-down and ADR
+  task automatic check_power();
+    bit all_sr;
+    bit started;
+    all_sr  = 1'b1;
+    started = first_run_cycle >= 0 || cmd_seen;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      all_sr &= cr[r].in_sr && (cycle - cr[r].sre_cycle >= longint'(timing.cksre));
+    end
+    if (sr_done !== (!started || all_sr)) begin
+      fail($sformatf("self-refresh done is %0b, wanted %0b", sr_done, !started || all_sr));
+    end
+    if (first_run_cycle >= 0) begin
+      for (int r = 0; r < MAX_RANKS; r++) begin
+        bit pd;
+        bit sr;
+        pd = (r < NUM_RANKS) && cr[r].in_pd;
+        sr = (r < NUM_RANKS) && cr[r].in_sr;
+        if (power_state.power_down[r] !== pd || power_state.self_refresh[r] !== sr) begin
+          fail($sformatf(
+               "rank %0d power state %0b%0b, wanted %0b%0b",
+               r,
+               power_state.power_down[r],
+               power_state.self_refresh[r],
+               pd,
+               sr
+               ));
+        end
+      end
+    end
+  endtask
+
+  task automatic update_idle_runs();
+    bit queues_empty;
+    queues_empty = 1'b1;
+    for (int s = 0; s < SLOTS; s++) if (rq[s].valid || wq[s].valid) queues_empty = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      bit cmd_here;
+      bit closed;
+      cmd_here = (row_issue.cmd != ROW_NOP && int'(row_issue.rank) == r) ||
+          (col_issue.valid && int'(col_issue.rank) == r);
+      closed = 1'b1;
+      for (int k = 0; k < BANKS_PER_RANK; k++) if (cb[r*BANKS_PER_RANK+k].open) closed = 1'b0;
+      cr[r].spec_idle_run = (spec_idle_now(r) && !cmd_here) ? cr[r].spec_idle_run + 1 : 0;
+
+      // An idle rank goes to power-down
+      if (first_run_cycle >= 0 && pd_idle != '0 && !drain && !cr[r].in_pd && !cr[r].in_sr &&
+          !cmd_here && queues_empty && closed && phy_idle && !job_on_rank(
+              rh_job, r
+          ) && !job_on_rank(
+              rec_job, r
+          ) && !job_on_rank(
+              scrub_job, r
+          )) begin
+        cr[r].pd_ready_run++;
+        if (cr[r].pd_ready_run == pd_entry_bound) begin
+          fail($sformatf("rank %0d idle for %0d cycles without power-down", r, pd_entry_bound));
+        end
+      end else begin
+        cr[r].pd_ready_run = 0;
+      end
+
+      // A rank in power-down wakes for work, a refresh due and an ADR
+      if (cr[r].in_pd && (host_entries_of_rank(
+              r
+          ) != 0 || job_on_rank(
+              rh_job, r
+          ) || job_on_rank(
+              rec_job, r
+          ) || job_on_rank(
+              scrub_job, r
+          ) || drain || cr[r].debt > 0)) begin
+        cr[r].pd_wake_run++;
+        if (cr[r].pd_wake_run == pd_wake_bound) begin
+          fail($sformatf("rank %0d left in power-down for %0d cycles", r, pd_wake_bound));
+        end
+      end else begin
+        cr[r].pd_wake_run = 0;
+      end
+      if (row_issue.cmd == ROW_PDE && int'(row_issue.rank) == r) power_downs++;
+    end
+
+    // A drained subchannel reaches self-refresh
+    if (drain && drain_idle && !sr_done) begin
+      adr_run++;
+      if (adr_run == sr_bound)
+        fail($sformatf("drained but not in self-refresh after %0d cycles", sr_bound));
+    end else begin
+      adr_run = 0;
+    end
+  endtask
+
   // Register the stand-in outputs
   always @(posedge clk) begin
     rd_col_cand   <= rd_col_nxt;
@@ -857,10 +1486,21 @@ module tb_sched;
     wq_occupancy  <= wq_occupancy_nxt;
     wq_aged       <= wq_aged_nxt;
     rd_credit_ok  <= rd_credit_nxt;
+    rh_row        <= rh_row_nxt;
+    rh_act_block  <= rh_act_block_nxt;
+    rh_mitig_only <= rh_mitig_only_nxt;
+    rec_row       <= rec_row_nxt;
+    rec_col       <= rec_col_nxt;
+    rec_hold      <= rec_hold_nxt;
+    blk           <= rec_hold_nxt;
+    scrub_row     <= scrub_row_nxt;
+    scrub_col     <= scrub_col_nxt;
+    drain_idle    <= drain_idle_nxt;
+    phy_idle      <= phy_idle_nxt;
   end
 
   // Check and drive every cycle
-  longint refi_left;
+  longint rh_ready_cycle;
 
   always @(negedge clk) begin
     if (active) begin
@@ -868,11 +1508,15 @@ module tb_sched;
       cycle++;
       total_cycles++;
       check_takes(col_row);
+      if (rh_ready && rh_ready_cycle < 0) rh_ready_cycle = cycle;
 
       // Start the refresh count with the first running cycle
       if (running && first_run_cycle < 0) begin
         first_run_cycle = cycle;
-        refi_left = longint'(timing.refi) - 1;
+        if (rh_ready_cycle < 0 || rh_ready_cycle >= cycle - 1) begin
+          fail("running before the tracker was ready");
+        end
+        for (int r = 0; r < NUM_RANKS; r++) cr[r].restart_at = cycle;
         if (test.resume) begin
           for (int r = 0; r < NUM_RANKS; r++) begin
             if (cr[r].in_sr) fail($sformatf("running with rank %0d in self-refresh", r));
@@ -880,14 +1524,24 @@ module tb_sched;
           end
         end
       end
-      if (first_run_cycle >= 0) begin
-        if (refi_left == 0) begin
-          for (int r = 0; r < NUM_RANKS; r++) cr[r].debt++;
-          refi_left = longint'(timing.refi) - 1;
-        end else begin
-          refi_left--;
+      // Refresh intervals pause in self-refresh and restart after SRX with no debt
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (cr[r].restart_at == cycle) begin
+          cr[r].refresh_on = 1'b1;
+          cr[r].refi_left = longint'(timing.refi) - 1;
+          cr[r].debt = 0;
+          cr[r].refsb_count = 0;
+        end
+        if (cr[r].refresh_on) begin
+          if (cr[r].refi_left == 0) begin
+            cr[r].debt++;
+            cr[r].refi_left = longint'(timing.refi) - 1;
+          end else begin
+            cr[r].refi_left--;
+          end
         end
       end
+      check_power();
 
       // Count column commands in the stream window
       if (first_run_cycle >= 0 && cycle >= first_run_cycle + longint'(STREAM_WARMUP) &&
@@ -895,12 +1549,17 @@ module tb_sched;
         stream_cas++;
       end
 
+      check_requesters();
       if (row_issue.cmd != ROW_NOP) check_row(row_issue, cycle);
       if (col_issue.valid) check_col(col_issue, row_issue, cycle, col_row, col_other_hit());
       check_debt(row_issue);
+      update_idle_runs();
 
       apply_takes();
+      apply_aux_takes();
       insert_requests();
+      start_jobs();
+      form_aux_requests();
       pick_candidates();
       if (cycle % PROGRESS_EVERY == 0) begin
         $display("  cycle %0d: %0d of %0d requests done, debt %0d/%0d, %0d errors", cycle,
@@ -935,6 +1594,7 @@ module tb_sched;
     timing.cksre = 8'd5;
     timing.cpded = 8'd2;
     timing.wl = 8'd5;
+    timing.pd = 8'd3;
   endtask
 
   // Random legal timing values
@@ -960,6 +1620,8 @@ module tb_sched;
   task automatic randomize_settings();
     int worst;
     int sb_worst;
+    aux_rng_state = test.seed ^ 32'h5bd1_e995;
+    timing.pd = TIMING_W'((test.timing_style == 1) ? aux_range(0, 2) : aux_range(0, 40));
     timing.rcd = rand_timing(test.timing_style);
     timing.rp = rand_timing(test.timing_style);
     timing.ras = rand_timing(test.timing_style);
@@ -985,6 +1647,12 @@ module tb_sched;
     timing.cpded = rand_timing(test.timing_style);
     timing.wl = TIMING_W'(rand_range(4, 12));
     if (test.stream) reference_timing();
+    if (test.act_spacing) begin
+      timing.rrd_s = TIMING_W'(rand_range(0, 1));
+      timing.rrd_l = TIMING_W'(rand_range(0, 1));
+      timing.faw   = TIMING_W'(rand_range(0, 4));
+      timing.rc    = TIMING_W'(rand_range(0, 3));
+    end
 
     // Leave room in each interval for a forced refresh of both ranks
     worst = int'(timing.ras) + int'(timing.rtp) + int'(timing.wr) + int'(timing.rp) +
@@ -994,7 +1662,13 @@ module tb_sched;
         int'(timing.rfc);
     step_bound = NUM_RANKS * (int'(timing.ras) + int'(timing.rtp) + int'(timing.wr) +
                               int'(timing.rp) + int'(timing.rc) + int'(timing.rfc) +
-                              int'(timing.rfcsb) + int'(timing.refsbrd) + 8) + 16;
+                              int'(timing.rfcsb) + int'(timing.refsbrd) + int'(timing.cpded) +
+                              int'(timing.pd) + int'(timing.xp) + 8) + 16;
+    pd_wake_bound = int'(timing.cpded) + int'(timing.pd) + 16;
+    sr_bound = NUM_RANKS * (int'(timing.ras) + int'(timing.rtp) + int'(timing.wr) +
+                            int'(timing.rp) + int'(timing.rfc) + int'(timing.rfcsb) +
+                            int'(timing.refsbrd) + int'(timing.cpded) + int'(timing.pd) +
+                            int'(timing.xp) + int'(timing.xs) + 16) + int'(timing.cksre) + 16;
     if (sb_worst > worst) worst = sb_worst;
     timing.refi = REFI_W'(2 * NUM_RANKS * worst + rand_range(20, 400));
 
@@ -1009,6 +1683,14 @@ module tb_sched;
     cfg.ref_postpone = POSTPONE_W'(rand_range(0, 4));
     cfg.ref_pullin = POSTPONE_W'(rand_range(0, 4));
     if (test.one_index) cfg.ref_pullin = '0;
+    if (test.early_writes) begin
+      cfg.ref_postpone = POSTPONE_W'(4);
+      cfg.ref_pullin   = POSTPONE_W'(4);
+      cfg.wm_high      = QUEUE_CNT_W'(SLOTS);
+    end
+    pd_idle = PD_IDLE_W'(test.pd_idle);
+    pd_entry_bound = test.pd_idle + PULLIN_QUIET + int'(timing.rfc) + int'(timing.rfcsb) +
+        int'(timing.refsbrd) + int'(timing.rp) + int'(timing.xp) + int'(timing.xs) + 32;
     for (int b = 0; b < NUM_BANK_IDX; b++) begin
       for (int k = 0; k < 3; k++) rows_pool[b][k] = rand_range(0, (1 << ROW_W) - 1);
     end
@@ -1016,8 +1698,44 @@ module tb_sched;
   endtask
 
   // Run one test from reset
+  // Run traffic, in bursts with idle gaps when the test asks for them
+  task automatic run_traffic(input int cycles);
+    int left;
+    left = cycles;
+    while (left > 0) begin
+      int burst;
+      burst = test.gaps ? aux_range(200, 1500) : left;
+      if (burst > left) burst = left;
+      traffic_on = 1'b1;
+      repeat (burst) @(posedge clk);
+      left -= burst;
+      if (test.gaps && left > 0) begin
+        traffic_on = 1'b0;
+        repeat (aux_range(100, 2500)) @(posedge clk);
+      end
+    end
+  endtask
+
+  // One ADR drain: the front end stops, the ranks reach self-refresh, then resume
+  task automatic run_drain(input int index);
+    int waited;
+    @(posedge clk);
+    #1 drain = 1'b1;
+    traffic_on = 1'b0;
+    waited = 0;
+    while (!sr_done && waited < DRAIN_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!sr_done) fail("ADR drain never reached self-refresh");
+    $display("  drain %0d: self-refresh after %0d cycles", index, waited);
+    repeat (aux_range(1, SR_HOLD_MAX)) @(posedge clk);
+    #1 drain = 1'b0;
+    traffic_on = 1'b1;
+  endtask
+
   task automatic run_test();
-    int drain;
+    int waited;
     int queued;
     errors = 0;
     rng_state = test.seed;
@@ -1033,7 +1751,11 @@ module tb_sched;
     completed   = 0;
     stream_next = 0;
     stream_cas  = 0;
+    // A reset inside an ADR's SRE sequence can leave a rank awake
+    awake_ranks = '0;
+    if (test.resume && aux_chance(50)) awake_ranks[aux_range(0, NUM_RANKS-1)] = 1'b1;
     chk_reset(test.resume);
+    cmd_seen = 1'b0;
     rd_col_nxt = '0;
     rd_row_nxt = '0;
     wr_col_nxt = '0;
@@ -1052,33 +1774,99 @@ module tb_sched;
     phy_init_done = 1'b0;
     start_mode = test.resume ? START_RESUME : START_INIT;
     first_run_cycle = -1;
+    rh_ready_cycle = -1;
     cycle = 0;
     traffic_on = 1'b0;
+    rh_job.active = 1'b0;
+    rec_job.active = 1'b0;
+    scrub_job.active = 1'b0;
+    for (int b = 0; b < NUM_BANK_IDX; b++) counted_until[b] = 0;
+    rh_row_nxt = '0;
+    rec_row_nxt = '0;
+    rec_col_nxt = '0;
+    scrub_row_nxt = '0;
+    scrub_col_nxt = '0;
+    rec_hold_nxt = '0;
+    rh_act_block_nxt = '0;
+    rh_mitig_only_nxt = 1'b0;
+    drain_idle_nxt = 1'b0;
+    phy_idle_nxt = 1'b1;
+    phy_busy_until = 0;
+    last_wr_cycle = NEVER;
+    jobs_done = 0;
+    pullins = 0;
+    pullins_early = 0;
+    power_downs = 0;
+    adr_run = 0;
+    drain = 1'b0;
+    rh_ready = 1'b0;
 
     // Reset for a random number of cycles
     rst_n = 1'b0;
     repeat (rand_range(2, 6)) @(posedge clk);
     #1 rst_n = 1'b1;
     active = 1'b1;
+
+    // The tracker clears its tables before the scheduler may start
+    fork
+      begin
+        repeat (test.rh_wait) @(posedge clk);
+        #1 rh_ready = 1'b1;
+      end
+    join_none
     repeat (rand_range(1, 5)) @(posedge clk);
     #1 enable = 1'b1;
+    if (test.early_writes) traffic_on = 1'b1;
     repeat (rand_range(0, 20)) @(posedge clk);
     #1 phy_init_done = 1'b1;
 
-    // Traffic
-    traffic_on = 1'b1;
-    repeat (test.traffic_cycles) @(posedge clk);
+    // Traffic with ADR drains between its parts
+    for (int part = 0; part <= test.drains; part++) begin
+      run_traffic(test.traffic_cycles / (test.drains + 1));
+      if (part < test.drains) run_drain(part);
+    end
     traffic_on = 1'b0;
 
-    // Drain every queued request
-    drain = 0;
+    // Let every queued request and requester job finish
+    waited = 0;
     do begin
       @(posedge clk);
-      drain++;
-      queued = 0;
+      waited++;
+      queued = int'(rh_job.active) + int'(rec_job.active) + int'(scrub_job.active);
       for (int s = 0; s < SLOTS; s++) queued += int'(rq[s].valid) + int'(wq[s].valid);
-    end while (queued != 0 && drain < DRAIN_LIMIT);
-    if (queued != 0) fail($sformatf("%0d requests never issued", queued));
+    end while (queued != 0 && waited < DRAIN_LIMIT);
+    if (queued != 0) begin
+      fail($sformatf("%0d requests never issued", queued));
+      for (int s = 0; s < SLOTS; s++) begin
+        if (rq[s].valid)
+          $display(
+              "  stuck read %0d: rank %0d bg %0d bank %0d row %0d, bank open %0d row %0d",
+              s,
+              rq[s].rank,
+              rq[s].bg,
+              rq[s].bank,
+              rq[s].row,
+              bank_state[bank_index(
+                  rq[s].rank, rq[s].bg, rq[s].bank
+              )].open,
+              bank_state[bank_index(
+                  rq[s].rank, rq[s].bg, rq[s].bank
+              )].row
+          );
+        if (wq[s].valid)
+          $display(
+              "  stuck write %0d: rank %0d bg %0d bank %0d row %0d partial %0d",
+              s,
+              wq[s].rank,
+              wq[s].bg,
+              wq[s].bank,
+              wq[s].row,
+              wq[s].partial
+          );
+      end
+      $display("  write mode %0d, jobs %0d%0d%0d, power %0b", write_mode, rh_job.active,
+               rec_job.active, scrub_job.active, power_state);
+    end
     if (completed != generated) fail($sformatf("%0d of %0d requests done", completed, generated));
 
     // A row-hit stream over bank groups takes every tCCD_S slot
@@ -1094,9 +1882,19 @@ module tb_sched;
       end
     end
 
-    // Let refresh run on idle ranks for a while
+    // Let refresh run on idle ranks for a while; with power-down off they pull refreshes in
     repeat (2 * int'(timing.refi)) @(posedge clk);
     if (first_run_cycle < 0) fail("never started running");
+    if (test.pd_idle == 0 && cfg.ref_pullin != '0) begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        if (cr[r].debt > 1 - int'(cfg.ref_pullin)) begin
+          fail($sformatf("idle rank %0d pulled in only to debt %0d", r, cr[r].debt));
+        end
+      end
+    end
+    if (test.pd_idle != 0 && power_downs == 0) fail("no rank ever entered power-down");
+    $display("  %0d requester jobs, %0d pull-in REFs (%0d in the first %0d cycles), %0d PDEs",
+             jobs_done, pullins, pullins_early, PULLIN_WATCH, power_downs);
     active = 1'b0;
     if (errors == 0) begin
       passed++;
@@ -1123,6 +1921,14 @@ module tb_sched;
     t.wr_rate = wr_rate;
     t.partial_rate = partial_rate;
     t.traffic_cycles = traffic_cycles;
+    t.aux_rate = 0;
+    t.pd_idle = 0;
+    t.drains = 0;
+    t.gaps = 1'b0;
+    t.early_writes = 1'b0;
+    t.split_ranks = 1'b0;
+    t.act_spacing = 1'b0;
+    t.rh_wait = 3;
     return t;
   endfunction
 
@@ -1146,6 +1952,7 @@ module tb_sched;
     enable = 1'b0;
     phy_init_done = 1'b0;
     start_mode = START_INIT;
+    awake_ranks = '0;
     timing = '0;
     cfg = '0;
     tests[0] = make_test("mixed_allbank", 32'h1234_5678, 0, 1'b0, 1'b0, 1'b0, 40, 30, 20, 20000);
@@ -1175,6 +1982,48 @@ module tb_sched;
         STREAM_WARMUP + STREAM_WINDOW + 100
     );
     tests[12].stream = 1'b1;
+
+    // Tracker, recovery and scrub against the host queues and refresh
+    tests[13] = make_test("aux_allbank", 32'h0a0c_0001, 0, 1'b0, 1'b0, 1'b0, 40, 30, 20, 30000);
+    tests[13].aux_rate = 20;
+    tests[14] =
+        make_test("aux_samebank_tiny", 32'h0a0c_0002, 1, 1'b1, 1'b0, 1'b0, 50, 40, 20, 20000);
+    tests[14].aux_rate = 40;
+    tests[15] = make_test("aux_wide", 32'h0a0c_0003, 2, 1'b0, 1'b0, 1'b0, 40, 40, 20, 40000);
+    tests[15].aux_rate = 10;
+
+    // ADR drains to self-refresh and back
+    tests[16] =
+        make_test("adr_drain_allbank", 32'h0ad2_0001, 0, 1'b0, 1'b0, 1'b0, 40, 40, 20, 30000);
+    tests[16].aux_rate = 10;
+    tests[16].drains = 3;
+    tests[17] = make_test("adr_drain_samebank_resume", 32'h0ad2_0002, 0, 1'b1, 1'b1, 1'b0, 40, 40,
+                          30, 20000);
+    tests[17].aux_rate = 10;
+    tests[17].drains = 2;
+
+    // Power-down between bursts, with refresh and an ADR
+    tests[18] = make_test("power_down", 32'h0bd0_0001, 0, 1'b0, 1'b0, 1'b0, 40, 30, 20, 40000);
+    tests[18].gaps = 1'b1;
+    tests[18].pd_idle = 17;
+    tests[18].aux_rate = 5;
+    tests[18].drains = 1;
+    tests[19] = make_test("power_down_tiny", 32'h0bd0_0002, 1, 1'b1, 1'b0, 1'b0, 40, 30, 20, 30000);
+    tests[19].gaps = 1'b1;
+    tests[19].pd_idle = 1;
+    tests[19].aux_rate = 5;
+    tests[19].drains = 1;
+
+    // No pull-in at start-up while writes wait
+    tests[20] = make_test("pullin_start", 32'h0ef0_0001, 0, 1'b0, 1'b0, 1'b0, 30, 20, 10, 20000);
+    tests[20].early_writes = 1'b1;
+    tests[20].split_ranks = 1'b1;
+    tests[13].rh_wait = 2100;
+
+    // ACT spacing floor of the tracker with tRRD below two
+    tests[21] = make_test("act_spacing", 32'h0aac_0001, 1, 1'b0, 1'b0, 1'b0, 80, 80, 10, 20000);
+    tests[21].act_spacing = 1'b1;
+    tests[21].aux_rate = 20;
     for (int k = 0; k < NUM_TESTS; k++) begin
       test = tests[k];
       run_test();

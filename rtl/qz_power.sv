@@ -1,0 +1,221 @@
+// Rank power control
+
+module qz_power
+  import qz_pkg::*;
+#(
+    parameter int NUM_RANKS = 2
+) (
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_active,
+    input  logic                         i_started,
+    input  logic         [NUM_RANKS-1:0] i_sr_load,
+    input  logic                         i_drain,
+    input  logic                         i_drain_idle,
+    input  logic         [PD_IDLE_W-1:0] i_pd_idle,
+    input  logic         [NUM_RANKS-1:0] i_rank_idle,
+    input  logic         [NUM_RANKS-1:0] i_rank_cmd,
+    input  logic         [NUM_RANKS-1:0] i_wake,
+    input  logic         [NUM_RANKS-1:0] i_rank_open,
+    input  logic         [NUM_RANKS-1:0] i_col_here,
+    input  logic         [NUM_RANKS-1:0] i_can_preab,
+    input  logic         [NUM_RANKS-1:0] i_can_sre,
+    input  logic         [NUM_RANKS-1:0] i_can_srx,
+    input  logic         [NUM_RANKS-1:0] i_can_pde,
+    input  logic         [NUM_RANKS-1:0] i_can_pdx,
+    output logic         [NUM_RANKS-1:0] o_asleep,
+    output logic         [NUM_RANKS-1:0] o_self_refresh,
+    output logic                         o_req_valid,
+    output logic                         o_req_urgent,
+    output row_cmd_e                     o_req_cmd,
+    output logic         [   RANK_W-1:0] o_req_rank,
+    input  logic                         i_take,
+    output power_state_t                 o_power_state,
+    output logic                         o_sr_done
+);
+
+  typedef enum logic [1:0] {
+    PWR_AWAKE,
+    PWR_DOWN,
+    PWR_SR_ENTRY,
+    PWR_SR
+  } pwr_state_e;
+
+  pwr_state_e [NUM_RANKS-1:0] state_r;
+  pwr_state_e [NUM_RANKS-1:0] state_nxt;
+  logic [NUM_RANKS-1:0][PD_IDLE_W-1:0] idle_count_r;
+  logic [NUM_RANKS-1:0][PD_IDLE_W-1:0] idle_count_nxt;
+
+  // Form the request of each rank
+  logic [NUM_RANKS-1:0] want_urgent;
+  logic [NUM_RANKS-1:0] want_pde;
+  row_cmd_e [NUM_RANKS-1:0] urgent_cmd;
+  logic pd_enabled;
+
+  assign pd_enabled = (i_pd_idle != '0);
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      want_urgent[r] = 1'b0;
+      urgent_cmd[r] = ROW_SRX;
+      want_pde[r] = 1'b0;
+      case (state_r[r])
+        PWR_AWAKE: begin
+          want_pde[r] = pd_enabled && !i_drain && i_rank_idle[r] &&
+              (idle_count_r[r] >= i_pd_idle) && i_can_pde[r] && !i_col_here[r];
+        end
+        PWR_DOWN: begin
+          want_urgent[r] = (i_wake[r] || i_drain) && i_can_pdx[r];
+          urgent_cmd[r]  = ROW_PDX;
+        end
+        PWR_SR_ENTRY: begin
+          if (i_rank_open[r]) begin
+            want_urgent[r] = i_can_preab[r] && !i_col_here[r];
+            urgent_cmd[r]  = ROW_PREAB;
+          end else begin
+            want_urgent[r] = i_can_sre[r] && !i_col_here[r];
+            urgent_cmd[r]  = ROW_SRE;
+          end
+        end
+        default: begin
+          want_urgent[r] = i_active && !i_drain && i_can_srx[r];
+          urgent_cmd[r]  = ROW_SRX;
+        end
+      endcase
+    end
+  end
+
+  // Pick one rank, waking and ADR work first
+  always_comb begin
+    o_req_valid  = 1'b0;
+    o_req_urgent = 1'b0;
+    o_req_cmd    = ROW_PDE;
+    o_req_rank   = '0;
+    for (int r = NUM_RANKS - 1; r >= 0; r--) begin
+      if (want_pde[r] && !(|want_urgent)) begin
+        o_req_valid = 1'b1;
+        o_req_cmd   = ROW_PDE;
+        o_req_rank  = RANK_W'(r);
+      end
+    end
+    for (int r = NUM_RANKS - 1; r >= 0; r--) begin
+      if (want_urgent[r]) begin
+        o_req_valid  = 1'b1;
+        o_req_urgent = 1'b1;
+        o_req_cmd    = urgent_cmd[r];
+        o_req_rank   = RANK_W'(r);
+      end
+    end
+  end
+
+  // Step the rank states
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      logic taken;
+      taken = i_take && (o_req_rank == RANK_W'(r));
+      state_nxt[r] = state_r[r];
+      case (state_r[r])
+        PWR_AWAKE: begin
+          if (taken && (o_req_cmd == ROW_PDE)) begin
+            state_nxt[r] = PWR_DOWN;
+          end else if (i_drain && i_drain_idle && i_started && i_active) begin
+            state_nxt[r] = PWR_SR_ENTRY;
+          end
+        end
+        PWR_DOWN: begin
+          if (taken) begin
+            state_nxt[r] = PWR_AWAKE;
+          end
+        end
+        PWR_SR_ENTRY: begin
+          if (taken && (o_req_cmd == ROW_SRE)) begin
+            state_nxt[r] = PWR_SR;
+          end else if (!i_drain) begin
+            state_nxt[r] = PWR_AWAKE;
+          end
+        end
+        default: begin
+          if (taken) begin
+            state_nxt[r] = PWR_AWAKE;
+          end
+        end
+      endcase
+      if (i_sr_load[r]) begin
+        state_nxt[r] = PWR_SR;
+      end
+
+      // Count idle cycles of an awake rank
+      idle_count_nxt[r] = idle_count_r[r];
+      if ((state_r[r] != PWR_AWAKE) || !i_rank_idle[r] || i_rank_cmd[r]) begin
+        idle_count_nxt[r] = '0;
+      end else if (idle_count_r[r] != '1) begin
+        idle_count_nxt[r] = idle_count_r[r] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r      <= {NUM_RANKS{PWR_AWAKE}};
+      idle_count_r <= '0;
+    end else begin
+      state_r      <= state_nxt;
+      idle_count_r <= idle_count_nxt;
+    end
+  end
+
+  // Report the rank states
+  logic [NUM_RANKS-1:0] sr_settled;
+
+  always_comb begin
+    o_power_state = '0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      o_asleep[r] = (state_r[r] != PWR_AWAKE);
+      o_self_refresh[r] = (state_r[r] == PWR_SR);
+      o_power_state.power_down[r] = (state_r[r] == PWR_DOWN);
+      o_power_state.self_refresh[r] = (state_r[r] == PWR_SR);
+      sr_settled[r] = (state_r[r] == PWR_SR) && i_can_srx[r];
+    end
+  end
+
+  // A controller that has sent no command since reset has nothing to put to sleep
+  assign o_sr_done = !i_started || (&sr_settled);
+
+`ifndef SYNTHESIS
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_checks
+    logic taken;
+    assign taken = i_take && (o_req_rank == RANK_W'(r));
+
+    a_sre_allowed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        taken && (o_req_cmd == ROW_SRE) |-> (state_r[r] == PWR_SR_ENTRY) && i_drain && i_can_sre[r])
+    else $error("SRE to rank %0d outside a drained ADR", r);
+
+    a_pde_allowed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        taken && (o_req_cmd == ROW_PDE) |-> (state_r[r] == PWR_AWAKE) && pd_enabled && !i_drain &&
+        i_rank_idle[r] && (idle_count_r[r] >= i_pd_idle))
+    else $error("PDE to rank %0d before it was idle for PD_IDLE cycles", r);
+
+    a_pdx_allowed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        taken && (o_req_cmd == ROW_PDX) |-> (state_r[r] == PWR_DOWN) && i_can_pdx[r])
+    else $error("PDX to rank %0d outside power-down", r);
+
+    a_srx_allowed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        taken && (o_req_cmd == ROW_SRX) |-> (state_r[r] == PWR_SR) && !i_drain && i_can_srx[r])
+    else $error("SRX to rank %0d during a drain or outside self-refresh", r);
+
+    a_sleep_started :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (state_r[r] == PWR_SR_ENTRY) |-> i_started)
+    else $error("self-refresh entry of rank %0d before any command", r);
+  end
+
+  a_take_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_req_valid)
+  else $error("power command taken without a request");
+`endif
+
+endmodule

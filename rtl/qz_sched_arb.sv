@@ -1,0 +1,655 @@
+// Command slot arbitration
+
+module qz_sched_arb
+  import qz_pkg::*;
+#(
+    parameter int NUM_RANKS = 2
+) (
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic                                             i_serving,
+    input  logic                                             i_write_mode,
+    input  logic                                             i_drain,
+    input  logic                                             i_rd_credit_ok,
+    input  line_bcast_t                                      i_blk,
+    // The row of a column request is checked here, the column of a row request is not
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  col_cand_t                                        i_rd_col_cand,
+    input  row_cand_t                                        i_rd_row_cand,
+    input  col_cand_t                                        i_wr_col_cand,
+    input  col_cand_t                                        i_rmw_col_cand,
+    input  row_cand_t                                        i_wq_row_cand,
+    input  aux_row_t                                         i_rh_row,
+    input  aux_row_t                                         i_rec_row,
+    input  aux_col_t                                         i_rec_col,
+    input  line_bcast_t                                      i_rec_hold,
+    input  aux_row_t                                         i_scrub_row,
+    input  aux_col_t                                         i_scrub_col,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [NUM_BANK_IDX-1:0]                   i_rh_act_block,
+    input  logic                                             i_rh_mitig_only,
+    input  logic        [NUM_BANK_IDX-1:0]                   i_rq_hit_any,
+    input  logic        [NUM_BANK_IDX-1:0]                   i_rq_hit_multi,
+    input  logic        [NUM_BANK_IDX-1:0]                   i_wq_hit_any,
+    input  logic        [NUM_BANK_IDX-1:0]                   i_wq_hit_multi,
+    input  bank_state_t [NUM_BANK_IDX-1:0]                   i_bank_state,
+    input  logic        [NUM_BANK_IDX-1:0]                   i_can_act,
+    input  logic        [NUM_BANK_IDX-1:0]                   i_can_pre,
+    input  logic        [NUM_BANK_IDX-1:0]                   i_can_rd,
+    input  logic        [NUM_BANK_IDX-1:0]                   i_can_wr,
+    input  logic        [NUM_BANK_IDX-1:0]                   i_ap_rd_ok,
+    input  logic        [NUM_BANK_IDX-1:0]                   i_ap_wr_ok,
+    input  logic        [NUM_BANK_IDX-1:0]                   i_reserve,
+    input  logic        [   NUM_RANKS-1:0]                   i_can_preab,
+    input  logic        [   NUM_RANKS-1:0]                   i_can_refab,
+    input  logic        [   NUM_RANKS-1:0][BANKS_PER_BG-1:0] i_can_presb,
+    input  logic        [   NUM_RANKS-1:0][BANKS_PER_BG-1:0] i_can_refsb,
+    input  logic        [   NUM_RANKS-1:0]                   i_asleep,
+    input  logic        [   NUM_RANKS-1:0]                   i_ref_valid,
+    input  row_cmd_e    [   NUM_RANKS-1:0]                   i_ref_cmd,
+    input  logic        [   NUM_RANKS-1:0][      BANK_W-1:0] i_ref_index,
+    input  logic        [   NUM_RANKS-1:0]                   i_ref_forced,
+    input  logic                                             i_pwr_valid,
+    input  logic                                             i_pwr_urgent,
+    input  row_cmd_e                                         i_pwr_cmd,
+    input  logic        [      RANK_W-1:0]                   i_pwr_rank,
+    output logic                                             o_rd_col_take,
+    output logic                                             o_rmw_col_take,
+    output logic                                             o_wr_col_take,
+    output logic                                             o_rec_col_take,
+    output logic                                             o_scrub_col_take,
+    output logic                                             o_rd_row_take,
+    output logic                                             o_wq_row_take,
+    output logic                                             o_rh_row_take,
+    output logic                                             o_rec_row_take,
+    output logic                                             o_scrub_row_take,
+    output logic        [   NUM_RANKS-1:0]                   o_ref_take,
+    output logic                                             o_pwr_take,
+    output logic        [   NUM_RANKS-1:0]                   o_col_rank,
+    output row_issue_t                                       o_row_issue,
+    output col_issue_t                                       o_col_issue
+);
+
+  typedef enum logic [2:0] {
+    COL_SEL_NONE,
+    COL_SEL_REC,
+    COL_SEL_RD,
+    COL_SEL_RMW,
+    COL_SEL_WR,
+    COL_SEL_SCRUB
+  } col_sel_e;
+
+  typedef enum logic [3:0] {
+    ROW_SEL_NONE,
+    ROW_SEL_POWER,
+    ROW_SEL_REFRESH,
+    ROW_SEL_RH,
+    ROW_SEL_REC,
+    ROW_SEL_RD,
+    ROW_SEL_WQ,
+    ROW_SEL_SCRUB
+  } row_sel_e;
+
+  localparam int NUM_BANKS = NUM_RANKS * BANKS_PER_RANK;
+  localparam int RANK_SEL_W = (NUM_RANKS > 1) ? $clog2(NUM_RANKS) : 1;
+  localparam int FRESH_CYCLES = 3;
+
+  // Only the bank fields of an address are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bank_idx_t bank_of(input dram_addr_t addr);
+    return {addr.rank, addr.bg, addr.bank};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Banks of awake ranks, and banks that the tracker or the recovery engine hold
+  logic [NUM_BANK_IDX-1:0] awake;
+  logic [NUM_BANK_IDX-1:0] held_rec;
+  logic [NUM_BANK_IDX-1:0] held;
+  logic [NUM_BANK_IDX-1:0] held_open;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      awake[b] = 1'b0;
+      if (b < NUM_BANKS) begin
+        awake[b] = !i_asleep[b/BANKS_PER_RANK];
+      end
+      held_rec[b]  = i_rec_hold.valid && (bank_of(i_rec_hold.addr) == bank_idx_t'(b));
+      held[b]      = i_rh_act_block[b] || held_rec[b];
+      held_open[b] = held[b] && i_bank_state[b].open;
+    end
+  end
+
+  // Check column requests
+  bank_idx_t rd_col_bank;
+  bank_idx_t rmw_col_bank;
+  bank_idx_t wr_col_bank;
+  bank_idx_t rec_col_bank;
+  bank_idx_t scrub_col_bank;
+  logic rd_col_ok;
+  logic rmw_col_ok;
+  logic wr_col_ok;
+  logic rec_col_ok;
+  logic scrub_col_ok;
+
+  assign rd_col_bank = bank_of(i_rd_col_cand.addr);
+  assign rmw_col_bank = bank_of(i_rmw_col_cand.addr);
+  assign wr_col_bank = bank_of(i_wr_col_cand.addr);
+  assign rec_col_bank = bank_of(i_rec_col.addr);
+  assign scrub_col_bank = bank_of(i_scrub_col.addr);
+
+  // Refuse host requests on the blocked line in the cycle the block appears
+  logic rd_blocked;
+  logic rmw_blocked;
+  logic wr_blocked;
+  logic scrub_blocked;
+
+  assign rd_blocked = i_blk.valid && (i_rd_col_cand.addr == i_blk.addr);
+  assign rmw_blocked = i_blk.valid && (i_rmw_col_cand.addr == i_blk.addr);
+  assign wr_blocked = i_blk.valid && (i_wr_col_cand.addr == i_blk.addr);
+  assign scrub_blocked = i_blk.valid && (i_scrub_col.addr == i_blk.addr);
+
+  // Find the rows of the requesters' column requests open
+  logic rec_row_open;
+  logic scrub_row_open;
+
+  assign rec_row_open = i_bank_state[rec_col_bank].open &&
+      (i_bank_state[rec_col_bank].row == i_rec_col.addr.row);
+  assign scrub_row_open = i_bank_state[scrub_col_bank].open &&
+      (i_bank_state[scrub_col_bank].row == i_scrub_col.addr.row);
+
+  // Column commands stay off reserved banks so a forced precharge can go
+  assign rd_col_ok = i_serving && !i_write_mode && !i_drain && i_rd_col_cand.valid &&
+      i_rd_credit_ok && i_can_rd[rd_col_bank] && !i_reserve[rd_col_bank] && awake[rd_col_bank] &&
+      !rd_blocked;
+  assign rmw_col_ok = i_serving && i_rmw_col_cand.valid && i_rd_credit_ok &&
+      i_can_rd[rmw_col_bank] && !i_reserve[rmw_col_bank] && awake[rmw_col_bank] && !rmw_blocked;
+  assign wr_col_ok = i_serving && i_write_mode && i_wr_col_cand.valid && i_can_wr[wr_col_bank] &&
+      !i_reserve[wr_col_bank] && awake[wr_col_bank] && !wr_blocked;
+  assign rec_col_ok = i_serving && i_rec_col.valid && rec_row_open &&
+      !i_reserve[rec_col_bank] && awake[rec_col_bank] &&
+      ((i_rec_col.cmd == COL_RD) ? (i_can_rd[rec_col_bank] && i_rd_credit_ok) :
+                                   i_can_wr[rec_col_bank]);
+  assign scrub_col_ok = i_serving && !i_drain && i_scrub_col.valid && (i_scrub_col.cmd == COL_RD) &&
+      scrub_row_open && i_rd_credit_ok && i_can_rd[scrub_col_bank] &&
+      !i_reserve[scrub_col_bank] && awake[scrub_col_bank] && !scrub_blocked;
+
+  // Arbitrate the column slot
+  col_sel_e col_sel;
+
+  always_comb begin
+    col_sel = COL_SEL_NONE;
+    if (scrub_col_ok) begin
+      col_sel = COL_SEL_SCRUB;
+    end
+    if (!i_write_mode) begin
+      if (rmw_col_ok && i_rmw_col_cand.urgent) begin
+        col_sel = COL_SEL_RMW;
+      end else if (rd_col_ok) begin
+        col_sel = COL_SEL_RD;
+      end else if (rmw_col_ok) begin
+        col_sel = COL_SEL_RMW;
+      end
+    end else begin
+      if (wr_col_ok) begin
+        col_sel = COL_SEL_WR;
+      end else if (rmw_col_ok) begin
+        col_sel = COL_SEL_RMW;
+      end
+    end
+    if (rec_col_ok) begin
+      col_sel = COL_SEL_REC;
+    end
+  end
+
+  // Form the column command
+  // Auto-precharge needs no other hit on the row and a bank that nobody holds.
+  bank_idx_t col_bank;
+  logic col_other_hit;
+
+  always_comb begin
+    col_bank = rd_col_bank;
+    col_other_hit = i_rq_hit_multi[rd_col_bank] || i_wq_hit_any[rd_col_bank];
+    o_col_issue = '0;
+    o_col_issue.cmd = COL_RD;
+    o_col_issue.src = SRC_HOST;
+    o_col_issue.rank = i_rd_col_cand.addr.rank;
+    o_col_issue.bg = i_rd_col_cand.addr.bg;
+    o_col_issue.bank = i_rd_col_cand.addr.bank;
+    o_col_issue.col = i_rd_col_cand.addr.col;
+    o_col_issue.idx = i_rd_col_cand.idx;
+    case (col_sel)
+      COL_SEL_RMW: begin
+        col_bank = rmw_col_bank;
+        col_other_hit = i_wq_hit_multi[rmw_col_bank] || i_rq_hit_any[rmw_col_bank];
+        o_col_issue.src = SRC_RMW;
+        o_col_issue.rank = i_rmw_col_cand.addr.rank;
+        o_col_issue.bg = i_rmw_col_cand.addr.bg;
+        o_col_issue.bank = i_rmw_col_cand.addr.bank;
+        o_col_issue.col = i_rmw_col_cand.addr.col;
+        o_col_issue.idx = i_rmw_col_cand.idx;
+      end
+      COL_SEL_WR: begin
+        col_bank = wr_col_bank;
+        col_other_hit = i_wq_hit_multi[wr_col_bank] || i_rq_hit_any[wr_col_bank];
+        o_col_issue.cmd = COL_WR;
+        o_col_issue.rank = i_wr_col_cand.addr.rank;
+        o_col_issue.bg = i_wr_col_cand.addr.bg;
+        o_col_issue.bank = i_wr_col_cand.addr.bank;
+        o_col_issue.col = i_wr_col_cand.addr.col;
+        o_col_issue.idx = i_wr_col_cand.idx;
+      end
+      COL_SEL_REC: begin
+        col_bank = rec_col_bank;
+        col_other_hit = i_rq_hit_any[rec_col_bank] || i_wq_hit_any[rec_col_bank];
+        o_col_issue.cmd = i_rec_col.cmd;
+        o_col_issue.raw = i_rec_col.raw;
+        o_col_issue.src = SRC_RECOVERY;
+        o_col_issue.rank = i_rec_col.addr.rank;
+        o_col_issue.bg = i_rec_col.addr.bg;
+        o_col_issue.bank = i_rec_col.addr.bank;
+        o_col_issue.col = i_rec_col.addr.col;
+        o_col_issue.idx = '0;
+      end
+      COL_SEL_SCRUB: begin
+        col_bank = scrub_col_bank;
+        col_other_hit = i_rq_hit_any[scrub_col_bank] || i_wq_hit_any[scrub_col_bank];
+        o_col_issue.src = SRC_SCRUB;
+        o_col_issue.rank = i_scrub_col.addr.rank;
+        o_col_issue.bg = i_scrub_col.addr.bg;
+        o_col_issue.bank = i_scrub_col.addr.bank;
+        o_col_issue.col = i_scrub_col.addr.col;
+        o_col_issue.idx = '0;
+      end
+      default: begin
+      end
+    endcase
+    o_col_issue.valid = (col_sel != COL_SEL_NONE);
+    o_col_issue.ap = !col_other_hit && !held[col_bank] &&
+        ((o_col_issue.cmd == COL_WR) ? i_ap_wr_ok[col_bank] : i_ap_rd_ok[col_bank]);
+  end
+
+  assign o_rd_col_take = (col_sel == COL_SEL_RD);
+  assign o_rmw_col_take = (col_sel == COL_SEL_RMW);
+  assign o_wr_col_take = (col_sel == COL_SEL_WR);
+  assign o_rec_col_take = (col_sel == COL_SEL_REC);
+  assign o_scrub_col_take = (col_sel == COL_SEL_SCRUB);
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      o_col_rank[r] = o_col_issue.valid && (o_col_issue.rank == RANK_W'(r));
+    end
+  end
+
+  // Hold off host precharges of a bank for a few cycles after its ACT
+  // The queues see new row hits only through the registered bank_has_hit, so a
+  // precharge picked just after an ACT would close the row before its hits show.
+  logic [FRESH_CYCLES-1:0] fresh_valid_r;
+  bank_idx_t [FRESH_CYCLES-1:0] fresh_bank_r;
+  logic [NUM_BANK_IDX-1:0] fresh;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_valid_r <= '0;
+    end else begin
+      fresh_valid_r <= {fresh_valid_r[FRESH_CYCLES-2:0], (o_row_issue.cmd == ROW_ACT)};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    fresh_bank_r <= {
+      fresh_bank_r[FRESH_CYCLES-2:0], {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank}
+    };
+  end
+
+  always_comb begin
+    fresh = '0;
+    for (int k = 0; k < FRESH_CYCLES; k++) begin
+      if (fresh_valid_r[k]) begin
+        fresh[fresh_bank_r[k]] = 1'b1;
+      end
+    end
+  end
+
+  // Row eligibility of each requester class
+  // A held bank takes no ACT or PRE from a requester below its owner, and
+  // while the tracker asks for it only its own ACTs go.
+  logic [NUM_BANK_IDX-1:0] rh_act_ok;
+  logic [NUM_BANK_IDX-1:0] rh_pre_ok;
+  logic [NUM_BANK_IDX-1:0] rec_act_ok;
+  logic [NUM_BANK_IDX-1:0] rec_pre_ok;
+  logic [NUM_BANK_IDX-1:0] low_act_ok;
+  logic [NUM_BANK_IDX-1:0] low_pre_ok;
+  logic [NUM_BANK_IDX-1:0] host_pre_ok;
+
+  assign rh_act_ok   = i_can_act & awake;
+  assign rh_pre_ok   = i_can_pre & awake;
+  assign rec_act_ok  = rh_act_ok & ~i_rh_act_block & {NUM_BANK_IDX{!i_rh_mitig_only}};
+  assign rec_pre_ok  = rh_pre_ok & ~i_rh_act_block;
+  assign low_act_ok  = rec_act_ok & ~held_rec;
+  assign low_pre_ok  = rec_pre_ok & ~held_rec;
+  assign host_pre_ok = low_pre_ok & ~fresh;
+
+  // Check row requests
+  // Only the command and the bank fields of a request are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic row_req_ok(input logic valid, input row_cmd_e cmd,
+                                      input dram_addr_t addr, input logic [NUM_BANK_IDX-1:0] act_ok,
+                                      input logic [NUM_BANK_IDX-1:0] pre_ok, input logic col_valid,
+                                      input bank_idx_t col_target);
+    bank_idx_t bank;
+    bank = bank_of(addr);
+    return valid && (((cmd == ROW_ACT) && act_ok[bank]) ||
+                     ((cmd == ROW_PRE) && pre_ok[bank] && !(col_valid && (col_target == bank))));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic rh_row_ok;
+  logic rec_row_ok;
+  logic rd_row_ok;
+  logic wq_row_ok;
+  logic scrub_row_ok;
+
+  assign rh_row_ok = i_serving && row_req_ok(
+      i_rh_row.valid, i_rh_row.cmd, i_rh_row.addr, rh_act_ok, rh_pre_ok, o_col_issue.valid, col_bank
+  );
+  assign rec_row_ok = i_serving && row_req_ok(
+      i_rec_row.valid,
+      i_rec_row.cmd,
+      i_rec_row.addr,
+      rec_act_ok,
+      rec_pre_ok,
+      o_col_issue.valid,
+      col_bank
+  );
+  assign rd_row_ok = i_serving && !i_drain && (!i_write_mode || i_rd_row_cand.urgent) && row_req_ok(
+      i_rd_row_cand.valid,
+      i_rd_row_cand.cmd,
+      i_rd_row_cand.addr,
+      low_act_ok,
+      host_pre_ok,
+      o_col_issue.valid,
+      col_bank
+  );
+  assign wq_row_ok = i_serving && row_req_ok(
+      i_wq_row_cand.valid,
+      i_wq_row_cand.cmd,
+      i_wq_row_cand.addr,
+      low_act_ok,
+      host_pre_ok,
+      o_col_issue.valid,
+      col_bank
+  );
+  assign scrub_row_ok = i_serving && !i_drain && row_req_ok(
+      i_scrub_row.valid,
+      i_scrub_row.cmd,
+      i_scrub_row.addr,
+      low_act_ok,
+      low_pre_ok,
+      o_col_issue.valid,
+      col_bank
+  );
+
+  // Check refresh requests against this cycle's column command and the held banks
+  logic [NUM_RANKS-1:0] ref_ok;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      logic col_index;
+      logic rank_held;
+      logic index_held;
+      col_index  = o_col_rank[r] && (o_col_issue.bank == i_ref_index[r]);
+      rank_held  = |held_open[r*BANKS_PER_RANK+:BANKS_PER_RANK];
+      index_held = 1'b0;
+      for (int g = 0; g < NUM_BG; g++) begin
+        index_held = index_held || held_open[r*BANKS_PER_RANK+g*BANKS_PER_BG+int'(i_ref_index[r])];
+      end
+      case (i_ref_cmd[r])
+        ROW_PREAB: ref_ok[r] = i_can_preab[r] && !o_col_rank[r] && (i_ref_forced[r] || !rank_held);
+        ROW_REFAB: ref_ok[r] = i_can_refab[r] && !o_col_rank[r];
+        ROW_PRESB:
+        ref_ok[r] = i_can_presb[r][i_ref_index[r]] && !col_index && (i_ref_forced[r] || !index_held);
+        ROW_REFSB: ref_ok[r] = i_can_refsb[r][i_ref_index[r]] && !col_index;
+        default: ref_ok[r] = 1'b0;
+      endcase
+      ref_ok[r] = ref_ok[r] && i_ref_valid[r] && !i_asleep[r];
+    end
+  end
+
+  // Arbitrate the row slot
+  row_sel_e row_sel;
+  logic [RANK_SEL_W-1:0] row_rank;
+
+  always_comb begin
+    row_sel  = ROW_SEL_NONE;
+    row_rank = '0;
+
+    // Low priority first, so the last match wins
+    if (i_pwr_valid && !i_pwr_urgent) begin
+      row_sel = ROW_SEL_POWER;
+    end
+    for (int r = NUM_RANKS - 1; r >= 0; r--) begin
+      if (ref_ok[r] && !i_ref_forced[r]) begin
+        row_sel  = ROW_SEL_REFRESH;
+        row_rank = RANK_SEL_W'(r);
+      end
+    end
+    if (scrub_row_ok) begin
+      row_sel = ROW_SEL_SCRUB;
+    end
+
+    // A starved read goes first so that an urgent RMW cannot keep reopening
+    // a bank that the older read has to precharge
+    if (wq_row_ok) begin
+      row_sel = ROW_SEL_WQ;
+    end
+    if (rd_row_ok) begin
+      row_sel = ROW_SEL_RD;
+    end
+    if (wq_row_ok && i_wq_row_cand.urgent) begin
+      row_sel = ROW_SEL_WQ;
+    end
+    if (!i_write_mode && rd_row_ok && i_rd_row_cand.urgent) begin
+      row_sel = ROW_SEL_RD;
+    end
+
+    if (rec_row_ok) begin
+      row_sel = ROW_SEL_REC;
+    end
+    if (rh_row_ok) begin
+      row_sel = ROW_SEL_RH;
+    end
+    if (i_pwr_valid && i_pwr_urgent) begin
+      row_sel = ROW_SEL_POWER;
+    end
+    for (int r = NUM_RANKS - 1; r >= 0; r--) begin
+      if (ref_ok[r] && i_ref_forced[r]) begin
+        row_sel  = ROW_SEL_REFRESH;
+        row_rank = RANK_SEL_W'(r);
+      end
+    end
+  end
+
+  // Form the row command
+  always_comb begin
+    o_row_issue = '0;
+    case (row_sel)
+      ROW_SEL_POWER: begin
+        o_row_issue.cmd  = i_pwr_cmd;
+        o_row_issue.rank = i_pwr_rank;
+      end
+      ROW_SEL_REFRESH: begin
+        o_row_issue.rank = RANK_W'(row_rank);
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          if (row_rank == RANK_SEL_W'(r)) begin
+            o_row_issue.cmd  = i_ref_cmd[r];
+            o_row_issue.bank = i_ref_index[r];
+          end
+        end
+      end
+      ROW_SEL_RH: begin
+        o_row_issue.cmd  = i_rh_row.cmd;
+        o_row_issue.rank = i_rh_row.addr.rank;
+        o_row_issue.bg   = i_rh_row.addr.bg;
+        o_row_issue.bank = i_rh_row.addr.bank;
+        o_row_issue.row  = i_rh_row.addr.row;
+      end
+      ROW_SEL_REC: begin
+        o_row_issue.cmd  = i_rec_row.cmd;
+        o_row_issue.rank = i_rec_row.addr.rank;
+        o_row_issue.bg   = i_rec_row.addr.bg;
+        o_row_issue.bank = i_rec_row.addr.bank;
+        o_row_issue.row  = i_rec_row.addr.row;
+      end
+      ROW_SEL_RD: begin
+        o_row_issue.cmd  = i_rd_row_cand.cmd;
+        o_row_issue.rank = i_rd_row_cand.addr.rank;
+        o_row_issue.bg   = i_rd_row_cand.addr.bg;
+        o_row_issue.bank = i_rd_row_cand.addr.bank;
+        o_row_issue.row  = i_rd_row_cand.addr.row;
+      end
+      ROW_SEL_WQ: begin
+        o_row_issue.cmd  = i_wq_row_cand.cmd;
+        o_row_issue.rank = i_wq_row_cand.addr.rank;
+        o_row_issue.bg   = i_wq_row_cand.addr.bg;
+        o_row_issue.bank = i_wq_row_cand.addr.bank;
+        o_row_issue.row  = i_wq_row_cand.addr.row;
+      end
+      ROW_SEL_SCRUB: begin
+        o_row_issue.cmd  = i_scrub_row.cmd;
+        o_row_issue.rank = i_scrub_row.addr.rank;
+        o_row_issue.bg   = i_scrub_row.addr.bg;
+        o_row_issue.bank = i_scrub_row.addr.bank;
+        o_row_issue.row  = i_scrub_row.addr.row;
+      end
+      default: begin
+        o_row_issue.cmd = ROW_NOP;
+      end
+    endcase
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      o_ref_take[r] = (row_sel == ROW_SEL_REFRESH) && (row_rank == RANK_SEL_W'(r));
+    end
+  end
+
+  assign o_pwr_take = (row_sel == ROW_SEL_POWER);
+  assign o_rh_row_take = (row_sel == ROW_SEL_RH);
+  assign o_rec_row_take = (row_sel == ROW_SEL_REC);
+  assign o_rd_row_take = (row_sel == ROW_SEL_RD);
+  assign o_wq_row_take = (row_sel == ROW_SEL_WQ);
+  assign o_scrub_row_take = (row_sel == ROW_SEL_SCRUB);
+
+`ifndef SYNTHESIS
+  logic row_is_rank_wide;
+  logic row_is_index;
+  logic row_is_act;
+  logic row_is_bank;
+  logic host_col;
+  bank_idx_t row_bank;
+
+  assign row_is_rank_wide = (o_row_issue.cmd == ROW_PREAB) || (o_row_issue.cmd == ROW_REFAB) ||
+      (o_row_issue.cmd == ROW_SRE) || (o_row_issue.cmd == ROW_PDE) ||
+      (o_row_issue.cmd == ROW_SRX) || (o_row_issue.cmd == ROW_PDX);
+  assign row_is_index = (o_row_issue.cmd == ROW_PRESB) || (o_row_issue.cmd == ROW_REFSB);
+  assign row_is_act = (o_row_issue.cmd == ROW_ACT);
+  assign row_is_bank = row_is_act || (o_row_issue.cmd == ROW_PRE);
+  assign row_bank = {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank};
+  assign host_col = o_rd_col_take || o_rmw_col_take || o_wr_col_take;
+
+  a_one_col_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_rd_col_take, o_rmw_col_take, o_wr_col_take, o_rec_col_take, o_scrub_col_take}
+  ))
+  else $error("two column commands in one cycle");
+
+  a_one_row_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {
+        o_rd_row_take,
+        o_wq_row_take,
+        o_rh_row_take,
+        o_rec_row_take,
+        o_scrub_row_take,
+        o_pwr_take,
+        |o_ref_take
+      }
+  ))
+  else $error("two row commands in one cycle");
+
+  a_col_rank_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_issue.valid && row_is_rank_wide |-> (o_col_issue.rank != o_row_issue.rank))
+  else $error("column command to a rank that takes a rank-wide command");
+
+  a_col_index_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_issue.valid && row_is_index && (o_col_issue.rank == o_row_issue.rank) |->
+      (o_col_issue.bank != o_row_issue.bank))
+  else $error("column command to a bank index that takes PREsb or REFsb");
+
+  a_col_bank_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_issue.valid && row_is_bank |-> (col_bank != row_bank))
+  else $error("row and column command to one bank in one cycle");
+
+  a_read_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_issue.valid && (o_col_issue.cmd == COL_RD) |-> i_rd_credit_ok)
+  else $error("RD issued without a read credit");
+
+  a_reserved_act :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_act |-> !i_reserve[row_bank])
+  else $error("ACT to a bank reserved by a forced refresh");
+
+  a_reserved_col :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_issue.valid |-> !i_reserve[col_bank])
+  else $error("column command to a bank reserved by a forced refresh");
+
+  a_asleep_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_row_issue.cmd != ROW_NOP) && i_asleep[o_row_issue.rank] |-> o_pwr_take)
+  else $error("command of another requester to a rank that power control holds");
+
+  a_asleep_col :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_issue.valid |-> !i_asleep[o_col_issue.rank])
+  else $error("column command to a rank that power control holds");
+
+  a_blocked_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      host_col && i_blk.valid |->
+      !((o_rd_col_take && (i_rd_col_cand.addr == i_blk.addr)) ||
+        (o_rmw_col_take && (i_rmw_col_cand.addr == i_blk.addr)) ||
+        (o_wr_col_take && (i_wr_col_cand.addr == i_blk.addr))))
+  else $error("host column command on the blocked line");
+
+  a_tracker_block :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_is_act && (i_rh_act_block[row_bank] || i_rh_mitig_only) |-> o_rh_row_take)
+  else $error("ACT of another requester to bank %0d while the tracker blocks it", row_bank);
+
+  a_held_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_is_bank && held_rec[row_bank] |-> o_rh_row_take || o_rec_row_take)
+  else $error("row command of a lower requester to the bank recovery holds");
+
+  a_held_ap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_issue.valid && o_col_issue.ap |-> !held[col_bank])
+  else $error("auto-precharge on a held bank");
+
+  a_drain_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_drain |-> !o_rd_col_take && !o_rd_row_take && !o_scrub_col_take && !o_scrub_row_take)
+  else $error("host read or scrub command in drain mode");
+
+  a_requesters_when_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_col_issue.valid || o_rd_row_take || o_wq_row_take || o_rh_row_take || o_rec_row_take ||
+       o_scrub_row_take || (|o_ref_take)) |-> i_serving)
+  else $error("command before start-up has finished");
+`endif
+
+endmodule
