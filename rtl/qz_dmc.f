@@ -21,16 +21,14 @@ rtl/qz_rq.sv
 rtl/qz_rank_timing.sv
 rtl/qz_bank_timing.sv
 rtl/qz_refresh.sv
+rtl/qz_power.sv
+rtl/qz_sched_arb.sv
 rtl/qz_sched.sv
 rtl/qz_ecc_enc.sv
 rtl/qz_ecc_dec.sv
 rtl/qz_phy_if.sv
 rtl/qz_log_merge.sv
 rtl/qz_scrub.sv
-rtl/qz_rh_count.sv
-rtl/qz_rh_table.sv
-rtl/qz_rh_mitig.sv
-rtl/qz_rh.sv
 rtl/qz_subch.sv
 rtl/qz_adr.sv
 rtl/qz_dmc.sv

@@ -248,6 +248,8 @@ module qz_subch
   );
 
   // Scheduler with bank timing and refresh
+  // The takes and the power outputs stay open until their units are connected
+  /* verilator lint_off PINCONNECTEMPTY */
   qz_sched #(
       .NUM_RANKS(NUM_RANKS)
   ) u_sched (
@@ -257,6 +259,7 @@ module qz_subch
       .i_cfg            (i_sched_cfg),
       .i_enable         (i_enable),
       .i_start_mode     (i_start_mode),
+      .i_awake_ranks    ('0),
       .i_phy_init_done  (init_done),
       .o_running        (o_running),
       .i_rd_col_cand    (rd_col_cand),
@@ -286,10 +289,32 @@ module qz_subch
       .o_can_wr         (can_wr),
       .o_row_bcast_valid(row_bcast_valid),
       .o_row_bcast      (row_bcast),
+      .i_rh_row         ('0),
+      .o_rh_row_take    (),
+      .i_rh_act_block   ('0),
+      .i_rh_mitig_only  (1'b0),
+      .i_rh_ready       (1'b1),
+      .i_rec_row        ('0),
+      .o_rec_row_take   (),
+      .i_rec_col        ('0),
+      .o_rec_col_take   (),
+      .i_rec_hold       ('0),
+      .i_blk            ('0),
+      .i_scrub_row      ('0),
+      .o_scrub_row_take (),
+      .i_scrub_col      ('0),
+      .o_scrub_col_take (),
+      .i_drain          (1'b0),
+      .i_drain_idle     (1'b0),
+      .i_pd_idle        ('0),
+      .i_phy_idle       (phy_idle),
+      .o_power_state    (),
+      .o_sr_done        (),
       .i_rd_credit_ok   (rd_credit_ok),
       .o_row_issue      (row_issue),
       .o_col_issue      (col_issue)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // PHY interface with ECC
   qz_phy_if #(
