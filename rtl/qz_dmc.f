@@ -29,6 +29,10 @@ rtl/qz_ecc_dec.sv
 rtl/qz_phy_if.sv
 rtl/qz_log_merge.sv
 rtl/qz_scrub.sv
+rtl/qz_rh_count.sv
+rtl/qz_rh_table.sv
+rtl/qz_rh_mitig.sv
+rtl/qz_rh.sv
 rtl/qz_subch.sv
 rtl/qz_adr.sv
 rtl/qz_dmc.sv
