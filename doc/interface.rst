@@ -885,7 +885,7 @@ after ``CTRL.ENABLE`` is set. The count starts again when ``CTRL.ENABLE`` is
 cleared and holds during an ADR drain. A scrub read that has not been issued
 when scrubbing stops is forgotten, and its line is read in the next round. A
 scrub read whose bank is open on another row for host requests waits until
-it has waited ``STARVE_CAP`` cycles, and then precharges the bank.
+it has waited more than ``STARVE_CAP`` cycles, and then precharges the bank.
 
 Row-hammer tracker
 ------------------
