@@ -300,7 +300,7 @@ module qz_rh_count
     logic [COUNT_W-1:0] current;
     logic [COUNT_W-1:0] previous;
 
-    assign word = ram_rd_data[s2_rank_r][h];
+    assign word = ram_rd_data[(NUM_RANKS>1)?s2_rank_r : '0][h];
     assign slot = s2_hash_r[h][SLOT_W-1:0];
     assign counter_old = word[slot*CELL_W+:CELL_W];
     assign age = epoch_r - counter_old.epoch;

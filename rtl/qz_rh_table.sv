@@ -54,6 +54,11 @@ module qz_rh_table
     logic [COUNT_W-1:0] count;
   } candidate_t;
 
+  // Index the ranks, all of them rank 0 in a one-rank build
+  function automatic logic [RANK_SEL_W-1:0] rank_index(input logic [RANK_SEL_W-1:0] rank);
+    return (NUM_RANKS > 1) ? rank : '0;
+  endfunction
+
   entry_t [NUM_RANKS-1:0][ENTRIES-1:0] table_r;
   entry_t [NUM_RANKS-1:0][ENTRIES-1:0] table_nxt;
 
@@ -66,7 +71,7 @@ module qz_rh_table
   logic [IDX_W-1:0] free_idx;
   candidate_t [GROUPS-1:0] group_low;
 
-  assign rank_entries = table_r[i_lookup_rank];
+  assign rank_entries = table_r[rank_index(i_lookup_rank)];
 
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
@@ -147,7 +152,7 @@ module qz_rh_table
   logic threshold_on;
   logic covered;
 
-  assign v_entries = table_r[v_rank_r];
+  assign v_entries = table_r[rank_index(v_rank_r)];
   assign hit_count_old = v_entries[v_hit_idx_r].count;
   assign hit_count = (hit_count_old == COUNT_MAX) ? hit_count_old : hit_count_old + 1'b1;
   assign threshold_on = (i_threshold != '0);
@@ -175,21 +180,21 @@ module qz_rh_table
     // Drop the entries of a swept bank
     if (i_clear_valid) begin
       for (int i = 0; i < ENTRIES; i++) begin
-        if (table_r[i_clear_rank][i].bank == i_clear_bank) begin
-          table_nxt[i_clear_rank][i].valid = 1'b0;
-          table_nxt[i_clear_rank][i].count = '0;
+        if (table_r[rank_index(i_clear_rank)][i].bank == i_clear_bank) begin
+          table_nxt[rank_index(i_clear_rank)][i].valid = 1'b0;
+          table_nxt[rank_index(i_clear_rank)][i].count = '0;
         end
       end
     end
 
     if (v_valid_r && v_hit_r) begin
-      table_nxt[v_rank_r][v_hit_idx_r].count = exact_trigger ? '0 : hit_count;
+      table_nxt[rank_index(v_rank_r)][v_hit_idx_r].count = exact_trigger ? '0 : hit_count;
     end
     if (enter) begin
-      table_nxt[v_rank_r][enter_idx].valid = 1'b1;
-      table_nxt[v_rank_r][enter_idx].bank  = v_bank_r;
-      table_nxt[v_rank_r][enter_idx].row   = v_row_r;
-      table_nxt[v_rank_r][enter_idx].count = '0;
+      table_nxt[rank_index(v_rank_r)][enter_idx].valid = 1'b1;
+      table_nxt[rank_index(v_rank_r)][enter_idx].bank  = v_bank_r;
+      table_nxt[rank_index(v_rank_r)][enter_idx].row   = v_row_r;
+      table_nxt[rank_index(v_rank_r)][enter_idx].count = '0;
     end
   end
 
