@@ -16,6 +16,7 @@ rtl/qz_age_matrix.sv
 rtl/qz_bank_hits.sv
 rtl/qz_row_hit.sv
 rtl/qz_wq_merge.sv
+rtl/qz_wq_pick.sv
 rtl/qz_wq.sv
 rtl/qz_rq.sv
 rtl/qz_rank_timing.sv
