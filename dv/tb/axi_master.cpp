@@ -2,6 +2,7 @@
 
 #include "axi_master.h"
 
+#include <algorithm>
 #include <cstdio>
 
 namespace tb {
@@ -269,8 +270,27 @@ void AxiMaster::sample(const AxiPins& pins, uint64_t cycle) {
         std::snprintf(text, sizeof text, "R id %d beat %d of %d: RLAST %d", pins.rid, beat, txn->len + 1, pins.rlast);
         error(text);
       }
-      const std::string verdict = ref_.check_read_beat(*txn, beat, pins.rdata.data(), pins.rresp, pins.ruser);
-      if (!verdict.empty()) error(verdict);
+      const bool poisoned = pins.rresp == qz::kSlvErr && pins.ruser == 1;
+      std::vector<int>& excused = excused_[txn.get()];
+      const bool group_excused = std::find(excused.begin(), excused.end(), group) != excused.end();
+      if (group_excused) {
+        if (!poisoned) {
+          std::snprintf(text, sizeof text, "R id %d beat %d: line 0x%llx returned poison on an earlier beat, now resp %d ruser %d",
+                        pins.rid, beat, static_cast<unsigned long long>(txn->groups[group].line), pins.rresp, pins.ruser);
+          error(text);
+        }
+        ++poison_excused;
+      } else {
+        const std::string verdict = ref_.check_read_beat(*txn, beat, pins.rdata.data(), pins.rresp, pins.ruser);
+        if (!verdict.empty()) {
+          if (poisoned && !txn->decerr && poison_allowed && poison_allowed(*txn, txn->groups[group].line)) {
+            excused.push_back(group);
+            ++poison_excused;
+          } else {
+            error(verdict);
+          }
+        }
+      }
       if (pins.rresp == qz::kDecErr) ++decerr_seen;
       if (pins.ruser) ++poison_seen;
       ++r_beats;
@@ -280,6 +300,7 @@ void AxiMaster::sample(const AxiPins& pins, uint64_t cycle) {
       r_line_group_ = group_end ? -1 : group;
       if (txn->beats_seen > txn->len) {
         found->second.pop_front();
+        excused_.erase(txn.get());
         ref_.read_done(*txn);
         ++reads_done;
         if (on_read_done) on_read_done(txn);
@@ -303,6 +324,7 @@ void AxiMaster::clear() {
   b_held_ = r_held_ = false;
   r_line_owner_ = nullptr;
   r_line_group_ = -1;
+  excused_.clear();
 }
 
 bool AxiMaster::idle() const { return aw_queue_.empty() && w_queue_.empty() && b_pending_.empty() && ar_queue_.empty() && reads_outstanding() == 0; }

@@ -49,6 +49,7 @@ class AxiMaster {
   size_t reads_outstanding() const;
   size_t queued_aw() const { return aw_queue_.size(); }
   size_t queued_ar() const { return ar_queue_.size(); }
+  size_t writes_unacked() const { return b_pending_.size(); }
 
   // Statistics
   uint64_t writes_done = 0;
@@ -58,8 +59,13 @@ class AxiMaster {
   uint64_t decerr_seen = 0;
   uint64_t poison_seen = 0;
   uint64_t ready_stall_cycles = 0;
+  uint64_t poison_excused = 0;
 
   std::function<void(const std::string&)> on_error;
+
+  // Accept poison where the reference model expects data, for a line whose
+  // rank holds a fault that only a later device mark can correct
+  std::function<bool(const qz::ReadTxn&, uint64_t line)> poison_allowed;
   std::function<void(const ReadPtr&)> on_read_done;
   std::function<void(const WritePtr&)> on_write_done;
 
@@ -95,6 +101,9 @@ class AxiMaster {
   AxiPins r_held_pins_;
   ReadPtr r_line_owner_;
   int r_line_group_ = -1;
+
+  // Line groups answered with excused poison; their later beats must be poison too
+  std::map<const qz::ReadTxn*, std::vector<int>> excused_;
 };
 
 }  // namespace tb

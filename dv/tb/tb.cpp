@@ -412,6 +412,9 @@ bool Tb::start(const StartConfig& config) {
   reg_write(reg::kPersistBase, config.persist_base);
   reg_write(reg::kPersistLimit, config.persist_limit);
   ref.set_persist_window(config.persist_base, config.persist_limit);
+  if (config.pd_idle) reg_write(reg::kPdIdle, config.pd_idle);
+  if (config.scrub_interval) reg_write(reg::kScrubInterval, config.scrub_interval);
+  if (config.rh_threshold != reg::kRhThresholdReset) reg_write(reg::kRhThreshold, config.rh_threshold);
 
   enable(config.resume);
   if (!config.wait_running) return true;
@@ -454,6 +457,7 @@ int Tb::subch_of(uint64_t line) const { return qz::map_line(build, line, ref.bg_
 void Tb::stuck_cell(uint64_t line, int device, int beat, uint8_t mask, bool value) {
   const qz::Ddr5Loc loc = loc_of(line);
   ddr[subch_of(line)]->inject_stuck_cell(loc.rank, device, loc, beat, mask, value);
+  if (!mirror_faults) return;
   qz::Fault fault;
   fault.kind = qz::Fault::Kind::Stuck;
   fault.line = line;
@@ -465,6 +469,7 @@ void Tb::stuck_cell(uint64_t line, int device, int beat, uint8_t mask, bool valu
 
 void Tb::stuck_lane(int subch, int rank, int device, int dq, bool value) {
   ddr[subch]->inject_stuck_lane(rank, device, dq, value);
+  if (!mirror_faults) return;
   qz::Fault fault;
   fault.kind = qz::Fault::Kind::Stuck;
   fault.whole_rank = true;
@@ -477,6 +482,7 @@ void Tb::stuck_lane(int subch, int rank, int device, int dq, bool value) {
 
 void Tb::dead_device(int subch, int rank, int device, qz::DeadMode mode) {
   ddr[subch]->inject_dead_device(rank, device, mode);
+  if (!mirror_faults) return;
   qz::Fault fault;
   fault.kind = qz::Fault::Kind::Stuck;
   fault.whole_rank = true;
@@ -491,6 +497,7 @@ void Tb::dead_device(int subch, int rank, int device, qz::DeadMode mode) {
 void Tb::transient(uint64_t line, int device, int beat, uint8_t mask) {
   const qz::Ddr5Loc loc = loc_of(line);
   ddr[subch_of(line)]->inject_transient(loc.rank, device, &loc, beat, mask);
+  if (!mirror_faults) return;
   qz::Fault fault;
   fault.kind = qz::Fault::Kind::Transient;
   fault.line = line;
@@ -505,6 +512,7 @@ void Tb::flip_stored(uint64_t line, int device, int beat, uint8_t mask) {
   ddr[subch_of(line)]->read_raw(loc, beats);
   beats[beat] ^= static_cast<uint64_t>(mask) << (8 * device);
   ddr[subch_of(line)]->write_raw(loc, beats);
+  if (!mirror_faults) return;
   qz::Fault fault;
   fault.kind = qz::Fault::Kind::Flip;
   fault.line = line;
@@ -516,6 +524,93 @@ void Tb::flip_stored(uint64_t line, int device, int beat, uint8_t mask) {
 void Tb::clear_faults() {
   for (auto& model : ddr) model->clear_faults();
   ref.clear_faults();
+}
+
+uint8_t Tb::alias_error(int device, int target_bit) const {
+  const qz::Ecc& ecc = ref.ecc();
+  for (int error = 1; error < 256; ++error)
+    if (ecc.syndrome(static_cast<uint64_t>(error) << (8 * device)) == ecc.column(target_bit))
+      return static_cast<uint8_t>(error);
+  return 0;
+}
+
+// Log
+
+size_t Tb::collect_log() {
+  size_t popped = 0;
+  for (int guard = 0; guard < 64 && !stop_requested(); ++guard) {
+    const uint32_t status = reg_read(reg::kLogStatus);
+    const uint32_t lost = (status & reg::kLogLostMask) >> reg::kLogLostShift;
+    if (lost != log_lost_) {
+      progress("log lost %u records", lost);
+      log_lost_ = lost;
+    }
+    if ((status & reg::kLogCountMask) == 0) break;
+    const uint32_t word0 = reg_read(reg::kLogData0);
+    const uint32_t word1 = reg_read(reg::kLogData1);
+    reg_write(reg::kLogPop, 1);
+    LogRecord record;
+    record.cycle = cycle;
+    record.type = word0 & 15;
+    record.subch = (word0 >> 4) & 1;
+    record.rank = (word0 >> 5) & 1;
+    record.device = (word0 >> 6) & 7;
+    record.beat = (word0 >> 9) & 15;
+    record.syndrome = (word0 >> 13) & 255;
+    record.result = (word0 >> 21) & 7;
+    record.row = word1 & 0xffff;
+    record.bg = (word1 >> 16) & 7;
+    record.bank = (word1 >> 19) & 3;
+    record.col = (word1 >> 21) & 63;
+    if (options.verbose)
+      progress("log type %d subch %d rank %d device %d beat %d syndrome 0x%02x result %d row 0x%x bg %d bank %d col %d",
+               record.type, record.subch, record.rank, record.device, record.beat, record.syndrome, record.result,
+               record.row, record.bg, record.bank, record.col);
+    log_records.push_back(record);
+    ++popped;
+  }
+  return popped;
+}
+
+size_t Tb::count_records(int type, int subch) const {
+  size_t count = 0;
+  for (const LogRecord& record : log_records)
+    if (record.type == type && (subch < 0 || record.subch == subch)) ++count;
+  return count;
+}
+
+int Tb::mark_in(uint32_t dev_mark, int subch, int rank) {
+  const uint32_t byte = (dev_mark >> (8 * (2 * subch + rank))) & 0xff;
+  return (byte & 8) ? static_cast<int>(byte & 7) : -1;
+}
+
+bool Tb::line_stored(uint64_t line, uint32_t dev_mark, std::string* why) {
+  const qz::LineOutcome want = ref.expect_line(line);
+  if (want.decerr) return true;
+  const qz::DramAddr dram = qz::map_line(build, line, ref.bg_hash());
+  uint64_t beats[qz::kDdr5BeatsPerBurst];
+  ddr[dram.subch]->read_raw(loc_of(line), beats);
+  std::array<uint64_t, qz::kBeatsPerLine> raw;
+  for (int k = 0; k < qz::kBeatsPerLine; ++k) raw[k] = beats[k];
+  qz::LineData data;
+  const qz::Ecc::Verdict verdict = ref.ecc().decode_line(raw, mark_in(dev_mark, dram.subch, dram.rank), data);
+  const bool poison = verdict == qz::Ecc::Verdict::Uncorrectable || data == qz::Ecc::poison_signature();
+  char text[256];
+  if (poison != want.poison) {
+    std::snprintf(text, sizeof text, "line 0x%llx is stored %s, expected %s", static_cast<unsigned long long>(line),
+                  poison ? "poisoned" : "clean", want.poison ? "poison" : "data");
+    if (why) *why = text;
+    return false;
+  }
+  if (poison) return true;
+  for (int i = 0; i < qz::kLineBytes; ++i)
+    if (((want.known >> i) & 1) && data[i] != want.data[i]) {
+      std::snprintf(text, sizeof text, "line 0x%llx byte %d is stored as 0x%02x, expected 0x%02x",
+                    static_cast<unsigned long long>(line), i, data[i], want.data[i]);
+      if (why) *why = text;
+      return false;
+    }
+  return true;
 }
 
 // Results

@@ -39,6 +39,30 @@ struct StartConfig {
   uint32_t persist_base = 0;
   uint32_t persist_limit = 0;
   bool wait_running = true;
+  uint32_t pd_idle = 0;
+  uint32_t scrub_interval = 0;
+  uint32_t rh_threshold = reg::kRhThresholdReset;
+};
+
+// One record of the error log
+struct LogRecord {
+  uint64_t cycle = 0;
+  int type = 0;
+  int subch = 0;
+  int rank = 0;
+  int device = 0;
+  int beat = 0;
+  int syndrome = 0;
+  int result = 0;
+  int row = 0;
+  int bg = 0;
+  int bank = 0;
+  int col = 0;
+
+  bool at(const qz::DramAddr& dram) const {
+    return subch == dram.subch && rank == dram.rank && row == dram.row && bg == dram.bg && bank == dram.bank &&
+           col == dram.col;
+  }
 };
 
 class Dut;
@@ -91,6 +115,25 @@ class Tb {
   void flip_stored(uint64_t line, int device, int beat, uint8_t mask);
   void clear_faults();
 
+  // Faults go to the reference model too unless this is cleared. Recovery
+  // tests clear it for faults that isolation and erasure decoding must hide.
+  bool mirror_faults = true;
+
+  // Error byte of a device whose syndrome equals the column of target_bit in another device
+  uint8_t alias_error(int device, int target_bit) const;
+
+  // Log records, popped into log_records
+  std::vector<LogRecord> log_records;
+  size_t collect_log();
+  size_t count_records(int type, int subch = -1) const;
+  uint32_t log_lost() const { return log_lost_; }
+
+  // Device of a DEV_MARK value for a rank, or -1
+  static int mark_in(uint32_t dev_mark, int subch, int rank);
+
+  // Stored line in the device model decodes to the newest acknowledged data
+  bool line_stored(uint64_t line, uint32_t dev_mark, std::string* why);
+
   // Results
   void error(const char* format, ...) __attribute__((format(printf, 2, 3)));
   void progress(const char* format, ...) __attribute__((format(printf, 2, 3)));
@@ -119,6 +162,7 @@ class Tb {
   bool enabled_ = false;
   uint64_t reset_cycles_ = 0;
   bool reset_reported_ = false;
+  uint32_t log_lost_ = 0;
 };
 
 // Random helpers for tests

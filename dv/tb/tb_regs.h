@@ -42,6 +42,48 @@ constexpr uint32_t kIntCe = QZ_DMC_INT_CE_MASK;
 constexpr uint32_t kIntUe = QZ_DMC_INT_UE_MASK;
 constexpr uint32_t kIdReset = QZ_DMC_ID_RESET;
 
+// Recovery, scrub, tracker and power-down registers
+constexpr uint32_t kPdIdle = QZ_DMC_PD_IDLE;
+constexpr uint32_t kScrubInterval = QZ_DMC_SCRUB_INTERVAL;
+constexpr uint32_t kRhThreshold = QZ_DMC_RH_THRESHOLD;
+constexpr uint32_t kRhThresholdReset = QZ_DMC_RH_THRESHOLD_RESET;
+constexpr uint32_t kStatusIsolating = QZ_DMC_STATUS_ISOLATING_MASK;
+constexpr uint32_t kStatusAdrDone = QZ_DMC_STATUS_ADR_DONE_MASK;
+constexpr int kStatusDegradedShift = QZ_DMC_STATUS_DEGRADED_SHIFT;
+constexpr uint32_t kIntDegraded = QZ_DMC_INT_DEGRADED_MASK;
+constexpr uint32_t kIntIsolation = QZ_DMC_INT_ISOLATION_MASK;
+constexpr uint32_t kIntAdrDone = QZ_DMC_INT_ADR_DONE_MASK;
+constexpr uint32_t kLogCountMask = QZ_DMC_LOG_STATUS_COUNT_MASK;
+constexpr uint32_t kLogLostMask = QZ_DMC_LOG_STATUS_LOST_MASK;
+constexpr int kLogLostShift = QZ_DMC_LOG_STATUS_LOST_SHIFT;
+inline constexpr uint32_t iso_count(int subch) { return QZ_DMC_ISO_COUNT(subch); }
+inline constexpr uint32_t scrub_count(int subch) { return QZ_DMC_SCRUB_COUNT(subch); }
+inline constexpr uint32_t rh_mitig_count(int subch) { return QZ_DMC_RH_MITIG_COUNT(subch); }
+
+// Log record types and isolation results
+enum LogType {
+  kLogCorrected = QZ_DMC_LOG_TYPE_CORRECTED,
+  kLogUncorrectable = QZ_DMC_LOG_TYPE_UNCORR,
+  kLogPoisonRead = QZ_DMC_LOG_TYPE_POISON_READ,
+  kLogPoisonStored = QZ_DMC_LOG_TYPE_POISON_SET,
+  kLogStray = QZ_DMC_LOG_TYPE_STRAY_DATA,
+  kLogIsoStart = QZ_DMC_LOG_TYPE_ISO_START,
+  kLogIsoResult = QZ_DMC_LOG_TYPE_ISO_RESULT,
+  kLogDeviceMarked = QZ_DMC_LOG_TYPE_DEV_MARKED,
+  kLogHardBit = QZ_DMC_LOG_TYPE_HARD_BIT,
+  kLogScrubCorrected = QZ_DMC_LOG_TYPE_SCRUB_CORRECTED,
+  kLogScrubPoison = QZ_DMC_LOG_TYPE_SCRUB_POISON,
+  kLogRhSweep = QZ_DMC_LOG_TYPE_RH_SWEEP,
+};
+enum IsoResult {
+  kIsoClean = QZ_DMC_ISO_RESULT_CLEAN,
+  kIsoTransient = QZ_DMC_ISO_RESULT_TRANSIENT,
+  kIsoHardBit = QZ_DMC_ISO_RESULT_HARD_BIT,
+  kIsoDeviceMarked = QZ_DMC_ISO_RESULT_DEV_MARKED,
+  kIsoSeveral = QZ_DMC_ISO_RESULT_SEVERAL,
+  kIsoSkipped = QZ_DMC_ISO_RESULT_SKIPPED,
+};
+
 // Timing registers in address order, from T_RCD
 enum Timing {
   kRcd, kRp, kRas, kRc, kRtp, kWr, kRrdS, kRrdL, kFaw, kCcdS, kCcdL, kCcdLWr, kWtrS, kWtrL,
