@@ -155,6 +155,9 @@ module tb_qz_rh;
   int known_failed;
   longint cycle;
   longint start_cycle;
+  longint trace_from;
+  longint trace_to;
+  string trace_test;
 
   // Bank table of the played scheduler
   logic [NUM_BANK_IDX-1:0] bank_open;
@@ -360,6 +363,11 @@ module tb_qz_rh;
     int worst;
     int known;
     b = bank_index(rank, bank);
+    if (test.name == trace_test && cycle >= trace_from && cycle <= trace_to) begin
+      $display("  trace %0d: %s %s rank %0d bank %0d row %0d", cycle,
+               tracker ? "tracker" : "host   ", is_act ? "ACT" : "PRE", rank, bank,
+               is_act ? row : bank_row[b]);
+    end
     row_bcast_valid = 1'b1;
     row_bcast.cmd = is_act ? ROW_ACT : ROW_PRE;
     row_bcast.rank = RANK_W'(rank);
@@ -763,6 +771,14 @@ module tb_qz_rh;
     drive_idle();
     bank_state = '0;
     $display("row-hammer tracker unit test, seed from the simulator");
+
+    // Print the commands of one test in a cycle range, +trace=NAME +trace_from=N +trace_to=N
+    trace_test = "";
+    trace_from = 0;
+    trace_to   = 0;
+    void'($value$plusargs("trace=%s", trace_test));
+    void'($value$plusargs("trace_from=%d", trace_from));
+    void'($value$plusargs("trace_to=%d", trace_to));
 
     t = make_test("exact_threshold", 16, 0, 30000, 0, 6, 0);
     t.tras = rand_range(2, 5);
