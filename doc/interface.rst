@@ -940,6 +940,7 @@ each of ``P - 2``, ``P - 1``, ``P + 1`` and ``P + 2`` that lies in 0 to
 65,535, the row address sent is the logical row of an entry whose physical
 row is that row, or the row itself when no entry names it as a logical row.
 A physical row that only a remapped-away logical row would name is skipped.
+Where several valid entries name the same row, the lowest index wins.
 Each is activated and precharged, in that order. From the ACT that triggers
 until the last of its PREs, no other requester activates that bank, and the
 bank of every queued trigger is held in the same way. Triggers wait in a
@@ -949,15 +950,22 @@ than five, only mitigation ACTs are issued in the subchannel, so the ACTs of a
 running refresh always find room for what they trigger.
 
 When a row must enter a full table, the entry with the lowest exact count
-(lowest index on a tie) is evicted and its bank is swept. The bank is held,
-every row 0 to 65,535 is activated and precharged once without being counted,
-and the bank's counters and table entries are then cleared. A
+(lowest index on a tie) is evicted and its bank is swept. The bank is held
+from the eviction, every row 0 to 65,535 is activated and precharged once
+without being counted, and the bank's table entries are then cleared and its
+counters set to a count of one in the current window. The count of one stands
+for the uncounted ACT that the sweep gave each row, which its neighbors have
+seen. A trigger that finds the trigger queue full is turned into a sweep of
+its bank in the same way. A bank that waits for its sweep, or is under it,
+takes no new trigger and no new table entry, because the sweep refreshes every
+row of it. A
 sweep takes 65,536 times ``max(T_RC, T_RAS + T_RP)`` cycles, stretched by the
 refreshes of the rank by ``T_REFI / (T_REFI - T_RFC - T_RP)``. At the
 reference timing that is about 1.21 million cycles (3.8 ms). Other banks keep
 working. Sweeps of a subchannel run one at a time, oldest
 first. A sweep gives a log record of type row-hammer sweep with the evicted
-row.
+row (or the trigger's row for a full queue) when it starts. ``STATUS.RH_SWEEP``
+is set while a sweep runs or waits.
 
 The tracker counts one ACT per rank every two cycles, so an ACT of a rank is
 never issued in the cycle after another ACT of that rank, whatever

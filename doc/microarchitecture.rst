@@ -444,10 +444,16 @@ in its idle state until then.
 ``qz_rh_table`` holds 16 entries per rank in flops and is searched in
 parallel. ``qz_rh_mitig`` holds the trigger queue, the remap lookups, the
 neighbor sequence (up to four ACT and PRE pairs) and the sweep (a row
-counter per running sweep, and a 32-bit pending mask per rank). During a sweep
-the tracker clears the bank's words by stealing RAM cycles in which no ACT of
-the rank is counted, which a sweep provides, because its own ACTs are not
-counted.
+counter per running sweep, a 32-bit pending mask per rank, and the pending
+sweeps in request order with their rows for the record). After the last PRE of
+a sweep the tracker writes the bank's words by stealing RAM cycles in which no
+ACT of the rank is counted, and then clears the bank's table entries in a
+cycle without a lookup of that rank. The bank is held until then.
+
+The window counter starts when reset ends, and an ACT at ``t`` is counted in
+the epoch of ``t + 2``. The free places of the trigger queue count the running
+trigger until its last PRE. The tracker tells its own sweep ACTs from the
+take, so a tracker ACT is never issued without its take.
 
 Power control and ADR
 ---------------------
