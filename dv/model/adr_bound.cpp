@@ -89,17 +89,20 @@ AdrBound adr_drain_bound(const DmcSettings& t, const AdrLoad& load) {
   add("turnarounds", static_cast<uint64_t>((rmw + 1) * (t.t_wtr_l + t.t_rtw)),
       text("(partial lines %lld + 1) x (T_WTR_L %lld + T_RTW %lld)", rmw, t.t_wtr_l, t.t_rtw));
 
+  const long long isolations = load.isolations < 0 ? 5 + rmw : load.isolations;
+  const long long sweeps = load.sweeps < 0 ? 32 * ranks : load.sweeps;
+
   // Isolations: block, reread, two patterns and their read-backs, write-back
   const long long read_turn = latency + 2 + pipeline + t.t_rtw;
   const long long isolation = (t.t_wl + 2) + (t.t_wr + t.t_rp + t.t_rcd) + 3 * read_turn + 2 * t.t_wtr_l + t.t_wr + t.t_rp;
-  add("isolations", static_cast<uint64_t>(load.isolations * isolation),
+  add("isolations", static_cast<uint64_t>(isolations * isolation),
       text("isolations %lld x (T_WL + 2 + T_WR + T_RP + T_RCD + 3 x (read %lld + T_RTW) + 2 x T_WTR_L + T_WR + T_RP) %lld",
-           load.isolations, latency + 2 + pipeline, isolation));
+           isolations, latency + 2 + pipeline, isolation));
 
   // Neighbor refreshes: the queued ones, one per ACT of the drain, and one
   // entering and one exact-count trigger per table entry of each rank
   const bool triggering = t.rh_threshold != 0;
-  const long long drain_acts = lines + 2LL * load.isolations;
+  const long long drain_acts = lines + 2LL * isolations;
   const long long triggers =
       triggering ? load.queued_triggers + drain_acts + 2LL * load.table_entries * ranks : 0;
   const long long neighbor_cycle = std::max<long long>(t.t_rc, t.t_ras + t.t_rp);
@@ -109,10 +112,16 @@ AdrBound adr_drain_bound(const DmcSettings& t, const AdrLoad& load) {
            load.queued_triggers, drain_acts, load.table_entries, neighbor_cycle) +
           text(" = %lld x %lld", triggers, mitigation));
 
-  // One sweep with every row left, then the clear of its bank's counters
-  if (load.sweep_running && triggering)
-    add("sweep", kRows * static_cast<uint64_t>(neighbor_cycle) + 2 * 64,
-        text("65536 rows x max(T_RC, T_RAS + T_RP) %lld + 128 to clear the bank's counters", neighbor_cycle));
+  // Sweeps with every row left, stretched by the refreshes of their rank,
+  // each followed by the clear of its bank's counters
+  if (sweeps > 0 && triggering) {
+    const long long usable = std::max<long long>(1, t.t_refi - t.t_rfc - t.t_rp);
+    const uint64_t sweep = (kRows * static_cast<uint64_t>(neighbor_cycle) * static_cast<uint64_t>(t.t_refi) +
+                            static_cast<uint64_t>(usable) - 1) / static_cast<uint64_t>(usable) + 2 * 64;
+    add("sweeps", static_cast<uint64_t>(sweeps) * sweep,
+        text("sweeps %lld x (65536 rows x max(T_RC, T_RAS + T_RP) %lld x T_REFI / (T_REFI - T_RFC - T_RP) + 128)",
+             sweeps, neighbor_cycle));
+  }
 
   // Close and enter self-refresh
   const uint64_t close = static_cast<uint64_t>(t.t_wr + t.t_rp + 2 * ranks + t.t_cksre) + kDoneCycles;

@@ -78,11 +78,13 @@ struct AdrLoad {
   int queued_triggers = 8;
   int table_entries = 16;
 
-  // One overflow sweep in progress with all its rows left
-  bool sweep_running = true;
+  // Sweeps running or pending when the drain starts, each with all its rows
+  // left, or -1 for the worst case of 32 per rank
+  int sweeps = -1;
 
-  // Isolations that must finish: the running one and four queued
-  int isolations = 5;
+  // Isolations that must finish, or -1 for the running one, the four queued
+  // and one for each RMW read
+  int isolations = -1;
 
   // A rank in power-down when ADR rises leaves it first
   bool power_down = true;

@@ -308,13 +308,15 @@ void RefModel::apply_faults(uint64_t line, const Version& version, std::array<ui
   }
 }
 
-// Devices whose stuck bits fail the pattern test of an isolation of the line
+// An isolation of the line writes the poison signature when its pattern test
+// finds no failing device after an uncorrectable read, or two or more devices
 bool RefModel::isolation_may_poison(uint64_t line, const Version& version) const {
   std::array<uint64_t, kBeatsPerLine> raw;
   ecc_.encode_line(version.data, raw);
   apply_faults(line, version, raw, false);
   LineData data;
-  if (ecc_.decode_line(raw, -1, data) != Ecc::Verdict::Uncorrectable) return false;
+  const Ecc::Verdict verdict = ecc_.decode_line(raw, -1, data);
+  if (verdict == Ecc::Verdict::Clean) return false;
 
   // A stuck bit fails one of the two patterns, a stored flip is overwritten
   const DramAddr dram = map_line(build_, line, bg_hash_);
@@ -326,7 +328,8 @@ bool RefModel::isolation_may_poison(uint64_t line, const Version& version) const
     for (int device = 0; device < kDevices; ++device)
       if ((fault.bit_mask >> (8 * device)) & 0xff) failing |= 1u << device;
   }
-  return __builtin_popcount(failing) != 1;
+  const int devices = __builtin_popcount(failing);
+  return devices >= 2 || (devices == 0 && verdict == Ecc::Verdict::Uncorrectable);
 }
 
 LineOutcome RefModel::recovery_outcome(uint64_t line, const Version& version) {

@@ -145,18 +145,25 @@ void test_adr_bound() {
   std::printf("-- ADR drain bound\n");
   DmcSettings settings;
   AdrLoad load;
-  load.sweep_running = false;
+  load.sweeps = 0;
   const AdrBound base = adr_drain_bound(settings, load);
   base.print();
   uint64_t sum = 0;
   for (const AdrTerm& term : base.terms) sum += term.cycles;
   check(sum == base.total, "terms add up to the total");
   check(base.term("writes") == 64 * 29, "writes of a full queue at the reference timing");
-  check(base.term("sweep") == 0, "no sweep term when none runs");
+  check(base.term("sweeps") == 0, "no sweep term when none runs");
+  const uint64_t isolation = 7 + 29 + 3 * 31 + 22 + 18 + 6;
+  check(base.term("isolations") == (5 + 64) * isolation, "five isolations and one per RMW read",
+        std::to_string(base.term("isolations")));
 
   AdrLoad with_sweep = load;
-  with_sweep.sweep_running = true;
-  check(adr_drain_bound(settings, with_sweep).term("sweep") >= 65536ull * 16, "a running sweep costs 65536 T_RC");
+  with_sweep.sweeps = 1;
+  const uint64_t one_sweep = adr_drain_bound(settings, with_sweep).term("sweeps");
+  check(one_sweep >= 1210000 && one_sweep <= 1220000, "a sweep takes about 1.21 million cycles at the reference timing",
+        std::to_string(one_sweep));
+  with_sweep.sweeps = -1;
+  check(adr_drain_bound(settings, with_sweep).term("sweeps") == 64 * one_sweep, "worst case of 32 sweeps per rank");
 
   DmcSettings slower = settings;
   check(slower.set_register(0x080, 200) && slower.t_rfc == 200, "T_RFC set by offset");
