@@ -1,0 +1,755 @@
+// Row-hammer tests
+
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <functional>
+#include <map>
+#include <set>
+#include <vector>
+
+#include "ref_regs.h"
+#include "test_util.h"
+
+using namespace tests;
+
+namespace {
+
+// Row-hammer settings of one run
+struct RhSettings {
+  uint32_t threshold = QZ_DMC_RH_THRESHOLD_RESET;
+  uint32_t window = QZ_DMC_RH_WINDOW_RESET;
+  int rows_per_ref = qz::kDdr5RowsPerRef;
+  std::vector<std::pair<int, int>> remap;  // logical row, physical row
+  uint32_t persist_limit = 0;
+};
+
+// Row hashes of the count-min tables
+int hash0(int row) { return (row & 0x1ff) ^ ((row >> 9) & 0x7f); }
+
+int hash1(int row) { return (row >> 7) & 0x1ff; }
+
+// A row other than row that shares the given hash, away from the victim
+int partner(tb::Tb& tb, int row, int victim, int (*hash)(int)) {
+  const int start = static_cast<int>(tb.rng() % qz::kDdr5Rows);
+  for (int step = 0; step < qz::kDdr5Rows; ++step) {
+    const int other = (start + step) % qz::kDdr5Rows;
+    if (other != row && std::abs(other - victim) > 4 && hash(other) == hash(row)) return other;
+  }
+  return -1;
+}
+
+struct Bank {
+  int subch = 0;
+  int rank = 0;
+  int bg = 0;
+  int bank = 0;
+};
+
+uint64_t row_key(const Bank& b, int row) {
+  return (static_cast<uint64_t>(((b.subch * 2 + b.rank) * 8 + b.bg) * 4 + b.bank) << 16) | static_cast<uint64_t>(row);
+}
+
+Bank bank_of_key(uint64_t key) {
+  const int index = static_cast<int>(key >> 16);
+  return Bank{index / 64, (index / 32) % 2, (index / 4) % 8, index % 4};
+}
+
+// One read at a time to a list of rows, so every read opens its row
+struct Stream {
+  int id = 0;
+  Bank bank;
+  std::vector<int> rows;
+  std::vector<uint32_t> targets;  // ACTs each row should reach
+  size_t next = 0;
+  uint64_t not_before = 0;
+  tb::ReadPtr pending;
+  bool keep_alive = false;  // runs until the others are done
+};
+
+class Hammer {
+ public:
+  Hammer(tb::Tb& tb, const RhSettings& settings) : tb_(tb), settings_(settings) {}
+
+  std::map<uint64_t, uint32_t> acts;
+  std::vector<Stream> streams;
+
+  void tick() {
+    tb_.tick();
+    for (int s = 0; s < tb_.build.num_subch; ++s) {
+      const qz::PhyOut& out = tb_.phy_pins.out[s];
+      if (out.row_valid && out.row_cmd == static_cast<uint8_t>(qz::RowCmd::kAct))
+        ++acts[row_key(Bank{s, out.row_rank, out.row_bg, out.row_bank}, out.row_row)];
+    }
+  }
+
+  void run_cycles(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && !tb_.stop_requested(); ++i) {
+      service();
+      tick();
+    }
+  }
+
+  // Wait for a condition while the streams go on
+  bool wait(const std::function<bool()>& done, uint64_t limit, const char* what) {
+    const uint64_t start = tb_.cycle;
+    while (!done()) {
+      if (tb_.stop_requested()) return false;
+      if (tb_.cycle - start >= limit) {
+        tb_.error("timeout after %llu cycles waiting for %s", static_cast<unsigned long long>(limit), what);
+        return false;
+      }
+      service();
+      tick();
+    }
+    return true;
+  }
+
+  // Wait until the port is idle and queued neighbor refreshes are done
+  void settle() {
+    wait([this] { return tb_.axi.idle(); }, 400000, "outstanding AXI traffic");
+    run_cycles(4000);
+  }
+
+  uint32_t count(const Bank& b, int row) const {
+    auto found = acts.find(row_key(b, row));
+    return found == acts.end() ? 0 : found->second;
+  }
+
+  uint64_t line(const Bank& b, int row) {
+    return line_at(tb_, b.subch, b.rank, b.bg, b.bank, row, static_cast<int>(tb_.rng() % 64));
+  }
+
+  bool stream_done(const Stream& stream) const {
+    for (size_t i = 0; i < stream.rows.size(); ++i)
+      if (count(stream.bank, stream.rows[i]) < stream.targets[i]) return false;
+    return true;
+  }
+
+  // Issue the next read of every idle stream that still has work
+  bool service() {
+    bool busy = false;
+    for (Stream& stream : streams) {
+      if (stream.pending && !stream.pending->done) {
+        busy = busy || !stream.keep_alive;
+        continue;
+      }
+      stream.pending.reset();
+      if (!stream.keep_alive && stream_done(stream)) continue;
+      busy = busy || !stream.keep_alive;
+      if (tb_.cycle < stream.not_before) continue;
+
+      // Pick the next row still short of its target
+      for (size_t tries = 0; tries < stream.rows.size(); ++tries) {
+        const size_t index = stream.next++ % stream.rows.size();
+        if (stream.keep_alive || count(stream.bank, stream.rows[index]) < stream.targets[index]) {
+          stream.pending = tb_.axi.read_lines(stream.id, line(stream.bank, stream.rows[index]), 1);
+          break;
+        }
+      }
+    }
+    return busy;
+  }
+
+  // Run every stream until each row has its ACTs; false on a timeout
+  bool run(uint64_t limit, const char* what) {
+    const uint64_t start = tb_.cycle;
+    uint64_t last_report = start;
+    while (service()) {
+      if (tb_.stop_requested()) return false;
+      if (tb_.cycle - start > limit) {
+        tb_.error("%s: hammering not done within %llu cycles", what, static_cast<unsigned long long>(limit));
+        return false;
+      }
+      if (tb_.cycle - last_report >= 50000) {
+        last_report = tb_.cycle;
+        tb_.progress("%s: %llu ACTs seen", what, static_cast<unsigned long long>(total_acts()));
+      }
+      tick();
+    }
+    streams.erase(std::remove_if(streams.begin(), streams.end(), [](const Stream& s) { return !s.keep_alive; }),
+                  streams.end());
+    return true;
+  }
+
+  // Let the keep-alive streams finish their last read
+  void stop_keep_alive() {
+    for (Stream& stream : streams) stream.keep_alive = false;
+    for (Stream& stream : streams) stream.targets.assign(stream.rows.size(), 0);
+    run(200000, "keep-alive");
+    streams.clear();
+  }
+
+  uint64_t total_acts(int subch = -1) const {
+    uint64_t total = 0;
+    for (const auto& entry : acts)
+      if (subch < 0 || bank_of_key(entry.first).subch == subch) total += entry.second;
+    return total;
+  }
+
+  // Neighbor refreshes that the ACTs seen require at least and allow at most
+  void trigger_bounds(int subch, uint64_t& low, uint64_t& high) const {
+    low = high = 0;
+    for (const auto& entry : acts) {
+      if (bank_of_key(entry.first).subch != subch) continue;
+      low += entry.second / settings_.threshold;
+      high += 1 + entry.second / settings_.threshold;
+    }
+  }
+
+ private:
+  tb::Tb& tb_;
+  RhSettings settings_;
+};
+
+// Program the tracker and the device models, then start
+bool rh_start(tb::Tb& tb, const RhSettings& settings, const char* name) {
+  tb.reset();
+  tb.reg_write(QZ_DMC_RH_THRESHOLD, settings.threshold);
+  tb.reg_write(QZ_DMC_RH_WINDOW, settings.window);
+  for (size_t i = 0; i < settings.remap.size(); ++i) {
+    tb.reg_write(QZ_DMC_RH_REMAP_LOGICAL(i), QZ_DMC_RH_REMAP_VALID_MASK | static_cast<uint32_t>(settings.remap[i].first));
+    tb.reg_write(QZ_DMC_RH_REMAP_PHYSICAL(i), static_cast<uint32_t>(settings.remap[i].second));
+  }
+  for (auto& model : tb.ddr) {
+    model->set_rh_threshold(static_cast<int>(settings.threshold), true);
+    model->set_rows_per_ref(settings.rows_per_ref);
+    model->clear_row_remap();
+    for (const auto& entry : settings.remap) model->set_row_remap(entry.first, entry.second);
+  }
+  std::printf("%s: RH_THRESHOLD %u, RH_WINDOW %u cycles, device refreshes %d rows per REF (window of %d REFs), "
+              "%zu remap entries\n",
+              name, settings.threshold, settings.window, settings.rows_per_ref, qz::kDdr5Rows / settings.rows_per_ref,
+              settings.remap.size());
+  tb::StartConfig config;
+  config.persist_limit = settings.persist_limit;
+  return tb.start(config);
+}
+
+// Banks used by a test, spread over subchannels and ranks
+std::vector<Bank> banks(const tb::Tb& tb, int per_rank) {
+  std::vector<Bank> list;
+  for (int i = 0; i < per_rank; ++i)
+    for (int s = 0; s < tb.build.num_subch; ++s)
+      for (int r = 0; r < tb.build.num_ranks; ++r) list.push_back(Bank{s, r, (3 * i + 1) % 8, (i / 2) % 4});
+  return list;
+}
+
+int random_row(tb::Tb& tb, int low = 1000, int high = 64000) {
+  return low + static_cast<int>(tb.rng() % static_cast<uint64_t>(high - low));
+}
+
+std::vector<qz::LogRecord> pop_log(tb::Tb& tb) {
+  std::vector<qz::LogRecord> records;
+  for (int guard = 0; guard < 64; ++guard) {
+    const uint32_t status = tb.reg_read(QZ_DMC_LOG_STATUS);
+    if ((status & QZ_DMC_LOG_STATUS_COUNT_MASK) == 0) break;
+    const uint32_t data0 = tb.reg_read(QZ_DMC_LOG_DATA0);
+    const uint32_t data1 = tb.reg_read(QZ_DMC_LOG_DATA1);
+    tb.reg_write(QZ_DMC_LOG_POP, 1);
+    records.push_back(qz::LogRecord::decode(data0, data1));
+  }
+  return records;
+}
+
+// Let queued neighbor refreshes finish, then check their count per subchannel
+void check_mitigations(tb::Tb& tb, Hammer& hammer, const char* name) {
+  hammer.settle();
+  for (int s = 0; s < tb.build.num_subch; ++s) {
+    uint64_t low = 0;
+    uint64_t high = 0;
+    hammer.trigger_bounds(s, low, high);
+    const uint32_t count = tb.reg_read(QZ_DMC_RH_MITIG_COUNT(s));
+    tb.progress("%s: subchannel %d has %llu ACTs and RH_MITIG_COUNT %u, allowed %llu to %llu, largest victim count %llu",
+                name, s, static_cast<unsigned long long>(hammer.total_acts(s)), count,
+                static_cast<unsigned long long>(low), static_cast<unsigned long long>(high),
+                static_cast<unsigned long long>(tb.ddr[s]->stats().max_victim_count));
+    tb.check(count >= low && count <= high, "%s: RH_MITIG_COUNT of subchannel %d is %u, expected %llu to %llu", name, s,
+             count, static_cast<unsigned long long>(low), static_cast<unsigned long long>(high));
+  }
+}
+
+void check_no_sweep(tb::Tb& tb, const char* name) {
+  const uint32_t sweeps = tb.reg_read(QZ_DMC_RH_SWEEP_COUNT);
+  const uint32_t status = tb.reg_read(QZ_DMC_STATUS);
+  const uint32_t interrupts = tb.reg_read(QZ_DMC_INT_STATUS);
+  tb.check(sweeps == 0 && !(status & QZ_DMC_STATUS_RH_SWEEP_MASK) && !(interrupts & QZ_DMC_INT_RH_SWEEP_MASK),
+           "%s: a sweep without a table overflow (RH_SWEEP_COUNT 0x%08x, STATUS 0x%08x, INT_STATUS 0x%08x)", name,
+           sweeps, status, interrupts);
+}
+
+// Rows of bank memory that the reads return, written first so the data is checked
+void seed_rows(tb::Tb& tb, const Bank& b, const std::vector<int>& rows) {
+  for (int row : rows)
+    tb.axi.write_line(7, line_at(tb, b.subch, b.rank, b.bg, b.bank, row, static_cast<int>(tb.rng() % 64)),
+                      tb::random_line(tb.rng));
+}
+
+}  // namespace
+
+// Double-sided hammering for twenty thresholds' worth of ACTs per aggressor
+TB_TEST(rh_double_sided_long) {
+  RhSettings settings;
+  settings.threshold = 64;
+  if (!rh_start(tb, settings, "rh_double_sided_long")) return;
+  Hammer hammer(tb, settings);
+  int id = 0;
+  for (const Bank& b : banks(tb, 2)) {
+    const int victim = random_row(tb);
+    Stream stream;
+    stream.id = id++;
+    stream.bank = b;
+    stream.rows = {victim - 1, victim + 1};
+    stream.targets.assign(2, 20 * settings.threshold);
+    seed_rows(tb, b, stream.rows);
+    hammer.streams.push_back(stream);
+    tb.progress("rh_double_sided_long: subchannel %d rank %d bg %d bank %d, victim row %d", b.subch, b.rank, b.bg,
+                b.bank, victim);
+  }
+  hammer.run(1500000, "rh_double_sided_long");
+  check_mitigations(tb, hammer, "rh_double_sided_long");
+  check_no_sweep(tb, "rh_double_sided_long");
+}
+
+// Many-sided patterns: 4 rows in one bank, 8 in one bank of each rank, and 18
+// spread over banks of both ranks, each phase after a reset on fresh rows
+TB_TEST(rh_many_sided) {
+  RhSettings settings;
+  settings.threshold = 48;
+  struct Phase {
+    int sides;
+    int rounds;
+  };
+  const Phase phases[] = {{4, 6}, {8, 4}, {18, 3}};
+  for (const Phase& phase : phases) {
+    if (tb.stop_requested()) return;
+    char name[64];
+    std::snprintf(name, sizeof name, "rh_many_sided %d-sided", phase.sides);
+    if (!rh_start(tb, settings, name)) return;
+    Hammer hammer(tb, settings);
+
+    // Eighteen rows exceed the 16-entry table of one rank, so the small build
+    // runs them as two phases of nine, each after a reset
+    const int per_rank_limit = 9;
+    const int groups = phase.sides <= per_rank_limit || tb.build.num_ranks == 2 ? 1 : 2;
+    for (int group = 0; group < groups && !tb.stop_requested(); ++group) {
+      if (group > 0 && !rh_start(tb, settings, name)) return;
+      const int sides = phase.sides / groups;
+      std::vector<Bank> places;
+      if (phase.sides == 4) {
+        places.push_back(Bank{0, 0, 2, 1});
+      } else if (phase.sides == 8) {
+        for (int r = 0; r < tb.build.num_ranks; ++r) places.push_back(Bank{tb.build.num_subch - 1, r, 5, 3});
+      } else {
+        for (int r = 0; r < tb.build.num_ranks; ++r)
+          for (int i = 0; i < 3; ++i) places.push_back(Bank{r % tb.build.num_subch, r, 2 * i, i});
+      }
+      const int per_place = (sides + static_cast<int>(places.size()) - 1) / static_cast<int>(places.size());
+      int left = sides;
+      int id = 0;
+      for (const Bank& b : places) {
+        Stream stream;
+        stream.id = id++;
+        stream.bank = b;
+        const int base = random_row(tb);
+        for (int k = 0; k < per_place && left > 0; ++k, --left) stream.rows.push_back(base + 2 * k);
+        stream.targets.assign(stream.rows.size(), phase.rounds * settings.threshold);
+        seed_rows(tb, b, stream.rows);
+        tb.progress("%s: subchannel %d rank %d bg %d bank %d, %zu aggressors from row %d", name, b.subch, b.rank,
+                    b.bg, b.bank, stream.rows.size(), base);
+        hammer.streams.push_back(stream);
+      }
+      hammer.run(2000000, name);
+      check_mitigations(tb, hammer, name);
+      check_no_sweep(tb, name);
+    }
+  }
+}
+
+// Twenty decoys per rank just below the threshold, real aggressors, and for
+// each aggressor one decoy on its h0 counter and one on its h1 counter, so
+// both counters of the aggressor carry decoy counts
+TB_TEST(rh_decoy_flood) {
+  RhSettings settings;
+  settings.threshold = 64;
+  if (!rh_start(tb, settings, "rh_decoy_flood")) return;
+  Hammer hammer(tb, settings);
+  int id = 0;
+
+  // Decoys: 20 rows per rank over three banks, each to the threshold less two
+  for (int s = 0; s < tb.build.num_subch; ++s)
+    for (int r = 0; r < tb.build.num_ranks; ++r)
+      for (int i = 0; i < 3; ++i) {
+        Stream stream;
+        stream.id = id++ % 16;
+        stream.bank = Bank{s, r, 6, i};
+        for (int k = 0; k < (i < 2 ? 7 : 6); ++k) stream.rows.push_back(random_row(tb));
+        stream.targets.assign(stream.rows.size(), settings.threshold - 2);
+        hammer.streams.push_back(stream);
+      }
+  hammer.run(1500000, "rh_decoy_flood decoys");
+  tb.progress("rh_decoy_flood: %zu decoy rows at %u ACTs", hammer.acts.size(), settings.threshold - 2);
+
+  // Aggressors in the decoy banks, each with a partner row on both hashes
+  for (int s = 0; s < tb.build.num_subch; ++s)
+    for (int r = 0; r < tb.build.num_ranks; ++r) {
+      const Bank b{s, r, 6, static_cast<int>(tb.rng() % 3)};
+      const int victim = random_row(tb);
+      Stream stream;
+      stream.id = id++ % 16;
+      stream.bank = b;
+      for (int aggressor : {victim - 1, victim + 1}) {
+        const int first = partner(tb, aggressor, victim, hash0);
+        const int second = partner(tb, aggressor, victim, hash1);
+        stream.rows.insert(stream.rows.end(), {aggressor, first, second});
+        tb.progress("rh_decoy_flood: subchannel %d rank %d bank %d aggressor %d (h0 %d, h1 %d), decoys %d and %d", s, r,
+                    b.bank, aggressor, hash0(aggressor), hash1(aggressor), first, second);
+      }
+      stream.targets.assign(stream.rows.size(), 10 * settings.threshold);
+      seed_rows(tb, b, stream.rows);
+      hammer.streams.push_back(stream);
+    }
+  hammer.run(2000000, "rh_decoy_flood aggressors");
+  check_mitigations(tb, hammer, "rh_decoy_flood");
+  check_no_sweep(tb, "rh_decoy_flood");
+}
+
+// A row takes the threshold less one before and after a window end. Each of
+// ten rows gets two bursts about one window apart, and the rows start a tenth
+// of a window after each other, so the window ends fall at every phase
+TB_TEST(rh_window_straddle) {
+  RhSettings settings;
+  settings.threshold = 32;
+  settings.window = 20000;
+  if (!rh_start(tb, settings, "rh_window_straddle")) return;
+  Hammer hammer(tb, settings);
+  const int pairs = 10;
+  const uint64_t step = settings.window / pairs;
+  std::vector<Bank> places = banks(tb, 10);
+  places.resize(pairs);
+  std::vector<int> rows;
+  const uint64_t start = tb.cycle;
+  for (int k = 0; k < pairs; ++k) {
+    Stream stream;
+    stream.id = k;
+    stream.bank = places[k];
+    stream.rows = {random_row(tb)};
+    stream.targets = {settings.threshold - 1};
+    stream.not_before = start + step * static_cast<uint64_t>(k);
+    rows.push_back(stream.rows[0]);
+    seed_rows(tb, stream.bank, stream.rows);
+    hammer.streams.push_back(stream);
+  }
+  hammer.run(400000, "rh_window_straddle first bursts");
+  const uint64_t second = tb.cycle + step;
+  for (int k = 0; k < pairs; ++k) {
+    Stream stream;
+    stream.id = k;
+    stream.bank = places[k];
+    stream.rows = {rows[k]};
+    stream.targets = {2 * (settings.threshold - 1)};
+    stream.not_before = second + step * static_cast<uint64_t>(k);
+    hammer.streams.push_back(stream);
+  }
+  hammer.run(400000, "rh_window_straddle second bursts");
+  tb.progress("rh_window_straddle: %d pairs of %u-ACT bursts over %llu cycles", pairs, settings.threshold - 1,
+              static_cast<unsigned long long>(tb.cycle - start));
+  check_mitigations(tb, hammer, "rh_window_straddle");
+  for (int s = 0; s < tb.build.num_subch; ++s) {
+    int expected = 0;
+    for (const Bank& b : places) expected += b.subch == s;
+    const uint32_t count = tb.reg_read(QZ_DMC_RH_MITIG_COUNT(s));
+    tb.check(count >= static_cast<uint32_t>(expected),
+             "rh_window_straddle: subchannel %d has %u neighbor refreshes for %d pairs of %u ACTs", s, count, expected,
+             2 * (settings.threshold - 1));
+  }
+}
+
+// Colliding rows at a window reset and after an epoch wrap, then double-sided
+// hammering across six windows on a device with a short refresh window
+TB_TEST(rh_window_collision) {
+  RhSettings settings;
+  settings.threshold = 32;
+  settings.window = 40000;
+  settings.rows_per_ref = 4096;
+  if (!rh_start(tb, settings, "rh_window_collision")) return;
+  Hammer hammer(tb, settings);
+  const Bank b{0, 0, 3, 2};
+
+  auto burst = [&](int row, uint32_t acts, const char* what) {
+    Stream stream;
+    stream.bank = b;
+    stream.rows = {row};
+    stream.targets = {hammer.count(b, row) + acts};
+    hammer.streams.push_back(stream);
+    hammer.run(200000, what);
+  };
+
+  // A window reset between a row's ACTs, with rows on both of its counters
+  // in the next window: the row's threshold ACT triggers
+  const uint32_t before = tb.reg_read(QZ_DMC_RH_MITIG_COUNT(0));
+  const int row = random_row(tb);
+  const int first = partner(tb, row, row, hash0);
+  const int second = partner(tb, row, row, hash1);
+  burst(row, settings.threshold - 1, "rh_window_collision row");
+  hammer.run_cycles(settings.window / 2);
+  burst(first, settings.threshold / 4, "rh_window_collision h0 partner");
+  burst(second, settings.threshold / 4, "rh_window_collision h1 partner");
+  burst(row, 1, "rh_window_collision threshold ACT");
+
+  // A counter left alone for four windows is read as current
+  const int lone = random_row(tb);
+  burst(lone, settings.threshold - 1, "rh_window_collision row before the wrap");
+  hammer.run_cycles(4 * static_cast<uint64_t>(settings.window));
+  burst(lone, 1, "rh_window_collision row after four windows");
+  hammer.run_cycles(2000);
+  const uint32_t after = tb.reg_read(QZ_DMC_RH_MITIG_COUNT(0));
+  tb.progress("rh_window_collision: row %d with partners %d and %d, row %d after the wrap, %u neighbor refreshes", row,
+              first, second, lone, after - before);
+  tb.check(after - before == 2,
+           "rh_window_collision: %u neighbor refreshes, expected one at the threshold ACT of row %d and one at the "
+           "first ACT of row %d after four windows",
+           after - before, row, lone);
+
+  // Continuous double-sided hammering over six windows
+  const int victim = random_row(tb);
+  Stream stream;
+  stream.bank = Bank{tb.build.num_subch - 1, tb.build.num_ranks - 1, 1, 1};
+  stream.rows = {victim - 1, victim + 1};
+  stream.targets = {0, 0};
+  stream.keep_alive = true;
+  hammer.streams.push_back(stream);
+  hammer.run_cycles(6ull * settings.window);
+  hammer.stop_keep_alive();
+  tb.progress("rh_window_collision: %u and %u ACTs over six windows", hammer.count(stream.bank, victim - 1),
+              hammer.count(stream.bank, victim + 1));
+}
+
+// 64 adjacent rows of one bank reach the threshold: the table overflows, the
+// bank is swept once, logged and counted, and released
+TB_TEST(rh_table_overflow) {
+  RhSettings settings;
+  settings.threshold = 32;
+  if (!rh_start(tb, settings, "rh_table_overflow")) return;
+  Hammer hammer(tb, settings);
+  const Bank target{0, 0, 4, 1};
+  const int base = random_row(tb, 2000, 60000);
+
+  // Background reads elsewhere keep the port busy while the bank is held
+  Stream background;
+  background.id = 9;
+  background.bank = Bank{tb.build.num_subch - 1, tb.build.num_ranks - 1, 7, 3};
+  for (int k = 0; k < 64; ++k) background.rows.push_back(random_row(tb));
+  background.targets.assign(64, 0);
+  background.keep_alive = true;
+  hammer.streams.push_back(background);
+
+  Stream stream;
+  stream.id = 1;
+  stream.bank = target;
+  for (int k = 0; k < 64; ++k) stream.rows.push_back(base + k);
+  stream.targets.assign(64, settings.threshold);
+  hammer.streams.push_back(stream);
+  hammer.run(3000000, "rh_table_overflow");
+
+  // Wait for the sweep to end
+  bool seen_active = false;
+  const uint64_t wait_start = tb.cycle;
+  for (;;) {
+    const uint32_t status = tb.reg_read(QZ_DMC_STATUS);
+    seen_active = seen_active || (status & QZ_DMC_STATUS_RH_SWEEP_MASK);
+    if (!(status & QZ_DMC_STATUS_RH_SWEEP_MASK) && tb.reg_read(QZ_DMC_RH_SWEEP_COUNT) != 0) break;
+    if (tb.stop_requested()) return;
+    if (tb.cycle - wait_start > 2500000) {
+      tb.error("rh_table_overflow: no finished sweep within 2500000 cycles (STATUS 0x%08x)", status);
+      return;
+    }
+    hammer.run_cycles(10000);
+  }
+  uint64_t bank_acts = 0;
+  for (const auto& entry : hammer.acts) {
+    const Bank b = bank_of_key(entry.first);
+    if (b.subch == target.subch && b.rank == target.rank && b.bg == target.bg && b.bank == target.bank)
+      bank_acts += entry.second;
+  }
+  tb.progress("rh_table_overflow: sweep over after %llu cycles, %llu ACTs in the swept bank",
+              static_cast<unsigned long long>(tb.cycle - wait_start), static_cast<unsigned long long>(bank_acts));
+  tb.check(bank_acts >= static_cast<uint64_t>(qz::kDdr5Rows), "rh_table_overflow: the swept bank saw %llu ACTs, "
+           "fewer than its rows", static_cast<unsigned long long>(bank_acts));
+  hammer.stop_keep_alive();
+
+  // The bank is released: a read of it finishes
+  const uint64_t released = tb.cycle;
+  read_line(tb, 2, line_at(tb, target.subch, target.rank, target.bg, target.bank, base, 0));
+  tb.drain(5000);
+  tb.progress("rh_table_overflow: read of the swept bank done in %llu cycles",
+              static_cast<unsigned long long>(tb.cycle - released));
+
+  // Counted, flagged and logged once, and nothing more follows
+  hammer.run_cycles(20000);
+  const uint32_t sweeps = tb.reg_read(QZ_DMC_RH_SWEEP_COUNT);
+  const uint32_t field = (sweeps & QZ_DMC_RH_SWEEP_COUNT_MASK(target.subch)) >> QZ_DMC_RH_SWEEP_COUNT_SHIFT(target.subch);
+  const uint32_t status = tb.reg_read(QZ_DMC_STATUS);
+  const uint32_t interrupts = tb.reg_read(QZ_DMC_INT_STATUS);
+  tb.check(seen_active, "rh_table_overflow: STATUS.RH_SWEEP never read as 1 during the sweep");
+  tb.check(field >= 1, "rh_table_overflow: RH_SWEEP_COUNT 0x%08x, expected a sweep in subchannel %d", sweeps,
+           target.subch);
+  tb.check(!(status & QZ_DMC_STATUS_RH_SWEEP_MASK), "rh_table_overflow: STATUS.RH_SWEEP still set (0x%08x)", status);
+  tb.check(interrupts & QZ_DMC_INT_RH_SWEEP_MASK, "rh_table_overflow: INT_STATUS.RH_SWEEP clear (0x%08x)", interrupts);
+  tb.reg_write(QZ_DMC_INT_STATUS, QZ_DMC_INT_RH_SWEEP_MASK);
+  tb.check(!(tb.reg_read(QZ_DMC_INT_STATUS) & QZ_DMC_INT_RH_SWEEP_MASK), "rh_table_overflow: INT_STATUS.RH_SWEEP not cleared");
+
+  int sweep_records = 0;
+  for (const qz::LogRecord& record : pop_log(tb)) {
+    tb.progress("rh_table_overflow: log %s", record.text().c_str());
+    if (record.type != static_cast<int>(qz::LogType::kRowHammerSweep)) continue;
+    ++sweep_records;
+    tb.check(record.subch == target.subch && record.rank == target.rank && record.bg == target.bg &&
+                 record.bank == target.bank && record.row >= base && record.row < base + 64,
+             "rh_table_overflow: sweep record names subchannel %d rank %d bg %d bank %d row %d, expected bank %d/%d/%d/%d "
+             "and a row of %d to %d",
+             record.subch, record.rank, record.bg, record.bank, record.row, target.subch, target.rank, target.bg,
+             target.bank, base, base + 63);
+  }
+  tb.check(sweep_records == static_cast<int>(field), "rh_table_overflow: %d sweep records for %u sweeps counted",
+           sweep_records, field);
+  tb.progress("rh_table_overflow: %u sweep(s) counted and logged", field);
+  const uint32_t mitigations = tb.reg_read(QZ_DMC_RH_MITIG_COUNT(target.subch));
+  tb.check(mitigations >= 16, "rh_table_overflow: RH_MITIG_COUNT %u, expected the 16 table rows at least", mitigations);
+}
+
+// A triggering row whose neighbors are remapped: the physical neighbors are
+// refreshed by their logical names, and a neighbor that no row names is skipped
+TB_TEST(rh_remap) {
+  RhSettings settings;
+  settings.threshold = 32;
+  const int a = 20000;
+  const int b = 30000;
+  // Rows a + 1 and 50001 swap places, row a + 2 moves to the spare row 50002
+  // (never used by the host), and row b moves to 41000
+  settings.remap = {{a + 1, 50001}, {50001, a + 1}, {a + 2, 50002}, {b, 41000}};
+  if (!rh_start(tb, settings, "rh_remap")) return;
+  Hammer hammer(tb, settings);
+  const Bank bank{0, 0, 2, 2};
+  Stream stream;
+  stream.bank = bank;
+  stream.rows = {a, b};
+  stream.targets = {6 * settings.threshold, 6 * settings.threshold};
+  seed_rows(tb, bank, stream.rows);
+  hammer.streams.push_back(stream);
+  hammer.run(600000, "rh_remap");
+  check_mitigations(tb, hammer, "rh_remap");
+  const uint32_t host = 6 * settings.threshold;
+  tb.progress("rh_remap: ACTs of rows %d %d %d %d %d %d %d: %u %u %u %u %u %u %u", a - 2, a - 1, a + 1, a + 2, 50001,
+              41001, b + 1, hammer.count(bank, a - 2), hammer.count(bank, a - 1), hammer.count(bank, a + 1),
+              hammer.count(bank, a + 2), hammer.count(bank, 50001), hammer.count(bank, 41001), hammer.count(bank, b + 1));
+  const uint32_t triggers = host / settings.threshold;
+  tb.check(hammer.count(bank, 50001) >= triggers && hammer.count(bank, a - 1) >= triggers &&
+               hammer.count(bank, a - 2) >= triggers,
+           "rh_remap: physical neighbors of row %d refreshed %u, %u and %u times, expected %u", a,
+           hammer.count(bank, 50001), hammer.count(bank, a - 1), hammer.count(bank, a - 2), triggers);
+  tb.check(hammer.count(bank, a + 1) == 0 && hammer.count(bank, a + 2) == 0,
+           "rh_remap: rows %d and %d, remapped away, were activated %u and %u times", a + 1, a + 2,
+           hammer.count(bank, a + 1), hammer.count(bank, a + 2));
+  tb.check(hammer.count(bank, 41001) >= triggers && hammer.count(bank, 40999) >= triggers &&
+               hammer.count(bank, b + 1) == 0,
+           "rh_remap: neighbors of row %d at physical 41000 refreshed %u and %u times, row %d %u times", b,
+           hammer.count(bank, 40999), hammer.count(bank, 41001), b + 1, hammer.count(bank, b + 1));
+}
+
+// A fence queued behind a burst of neighbor refreshes completes
+TB_TEST(rh_fence_behind_mitigation) {
+  RhSettings settings;
+  settings.threshold = 16;
+  settings.persist_limit = 0x0fffffff;
+  if (!rh_start(tb, settings, "rh_fence_behind_mitigation")) return;
+  Hammer hammer(tb, settings);
+  std::vector<Bank> places;
+  for (int i = 0; i < 8; ++i) places.push_back(Bank{0, 0, i, i % 4});
+  std::vector<int> victims;
+  int id = 0;
+  for (const Bank& b : places) {
+    Stream stream;
+    stream.id = id++;
+    stream.bank = b;
+    victims.push_back(random_row(tb));
+    stream.rows = {victims.back() - 1, victims.back() + 1};
+    stream.targets.assign(2, settings.threshold - 1);
+    hammer.streams.push_back(stream);
+  }
+  hammer.run(300000, "rh_fence_behind_mitigation warm-up");
+
+  // Push every aggressor over the threshold together, with persistent writes and a fence behind them
+  for (size_t i = 0; i < places.size(); ++i) {
+    Stream stream;
+    stream.id = static_cast<int>(i);
+    stream.bank = places[i];
+    stream.rows = {victims[i] - 1, victims[i] + 1};
+    stream.targets.assign(2, 3 * settings.threshold);
+    hammer.streams.push_back(stream);
+  }
+  for (int k = 0; k < 48; ++k) {
+    const Bank& b = places[k % places.size()];
+    tb.axi.write_line(10, line_at(tb, b.subch, b.rank, b.bg, b.bank, victims[k % places.size()] + 3, k),
+                      tb::random_line(tb.rng));
+  }
+  const uint64_t queued = tb.cycle;
+  tb::WritePtr fence = tb.axi.fence(11);
+  hammer.run(600000, "rh_fence_behind_mitigation");
+  hammer.wait([&] { return fence->b_cycle != qz::kNever; }, 200000, "the fence B");
+  if (fence->b_cycle != qz::kNever)
+    tb.progress("rh_fence_behind_mitigation: fence B %llu cycles after it was queued",
+                static_cast<unsigned long long>(fence->b_cycle - queued));
+  check_mitigations(tb, hammer, "rh_fence_behind_mitigation");
+  for (int k = 0; k < 48; ++k) {
+    const Bank& b = places[k % places.size()];
+    read_line(tb, 12, line_at(tb, b.subch, b.rank, b.bg, b.bank, victims[k % places.size()] + 3, k));
+  }
+  tb.drain();
+}
+
+// Neighbor-refresh cost of random traffic at the default threshold
+namespace {
+
+void rh_cost(tb::Tb& tb, uint64_t cycles, const char* name) {
+  RhSettings settings;
+  if (!rh_start(tb, settings, name)) return;
+  Hammer hammer(tb, settings);
+  const uint64_t start = tb.cycle;
+  uint64_t issued = 0;
+  while (tb.cycle - start < cycles && !tb.stop_requested()) {
+    while (tb.axi.writes_outstanding() + tb.axi.reads_outstanding() < 16) {
+      const uint64_t line = tb.rng() % (tb.ref.capacity_bytes() / qz::kLineBytes);
+      if (tb.rng() % 4 == 0)
+        tb.axi.write_line(static_cast<int>(issued % 16), line, tb::random_line(tb.rng));
+      else
+        read_line(tb, static_cast<int>(issued % 16), line);
+      ++issued;
+    }
+    hammer.tick();
+    if ((tb.cycle - start) % 100000 == 0) tb.progress("%s: %llu ACTs", name, static_cast<unsigned long long>(hammer.total_acts()));
+  }
+  hammer.settle();
+  uint64_t mitigations = 0;
+  for (int s = 0; s < tb.build.num_subch; ++s) mitigations += tb.reg_read(QZ_DMC_RH_MITIG_COUNT(s));
+
+  // Each neighbor refresh holds its bank for four ACT and PRE pairs
+  const double acts = static_cast<double>(hammer.total_acts());
+  const double neighbor_acts = 4.0 * static_cast<double>(mitigations);
+  const double cost = acts > neighbor_acts ? neighbor_acts / (acts - neighbor_acts) : 1.0;
+  std::printf("%s: %llu cycles, %.0f ACTs, %llu neighbor refreshes, cost %.3f%% of host ACTs, target 3%%\n", name,
+              static_cast<unsigned long long>(tb.cycle - start), acts, static_cast<unsigned long long>(mitigations),
+              100.0 * cost);
+  std::printf("%s: the run covers %.1f%% of one RH_WINDOW of %u cycles, so rows reach the threshold of %u only "
+              "through counter collisions\n",
+              name, 100.0 * static_cast<double>(tb.cycle - start) / settings.window, settings.window,
+              settings.threshold);
+  tb.check(cost <= 0.03, "%s: neighbor-refresh cost %.3f%% above the 3%% target", name, 100.0 * cost);
+  check_no_sweep(tb, name);
+}
+
+}  // namespace
+
+TB_TEST(perf_rh_cost) { rh_cost(tb, 200000, "perf_rh_cost"); }
+
+TB_TEST(perf_rh_cost_long) { rh_cost(tb, 21000000, "perf_rh_cost_long"); }
