@@ -1030,6 +1030,15 @@ isolations that must finish (the running one, the four queued and one for
 each RMW read of the write queue), PREab and SRE, and the testbench prints it
 with its terms beside the measured time.
 
+Each term is counted serially at its worst case: every write to a new row of
+one bank (``max(T_RC, T_RCD + T_WR + T_RP)``), every RMW read waiting for its
+data, each isolation as three reads and three writes of its line, each
+neighbor refresh as four ACT and PRE pairs after ``T_WR + T_RP``, each sweep
+as 65,536 such pairs stretched by refresh, and every refresh as ``T_WR +
+T_RP + T_RFC`` (four REFsb with ``REF.SAMEBANK``), for ``REF.POSTPONE + 1 +
+REF.PULLIN`` refreshes per rank plus one per ``T_REFI`` of the drain. The test
+plan gives the terms in full.
+
 Power-down
 ----------
 
