@@ -665,7 +665,9 @@ TB_TEST(rh_fence_behind_mitigation) {
   if (!rh_start(tb, settings, "rh_fence_behind_mitigation")) return;
   Hammer hammer(tb, settings);
   std::vector<Bank> places;
-  for (int i = 0; i < 8; ++i) places.push_back(Bank{0, 0, i, i % 4});
+  // Six triggers fill the queue past its last five free places, short of the
+  // eight that would turn a trigger into a sweep
+  for (int i = 0; i < 3; ++i) places.push_back(Bank{0, 0, 2 * i, i});
   std::vector<int> victims;
   int id = 0;
   for (const Bank& b : places) {
