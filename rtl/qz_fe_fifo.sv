@@ -78,7 +78,7 @@ module qz_fe_fifo #(
   else $error("pop from an empty FIFO");
 
   a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= DEPTH_CNT)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) {1'b0, count_r} <= {1'b0, DEPTH_CNT})
   else $error("FIFO count out of range");
 `endif
 

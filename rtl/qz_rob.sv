@@ -45,7 +45,8 @@ module qz_rob
   localparam int NUM_ENTRIES = NUM_SUBCH * NUM_TAGS;
   localparam int ENTRY_W = $clog2(NUM_ENTRIES);
   localparam int NUM_IDS = 1 << AXI_ID_W;
-  localparam int OUT_DEPTH = 2;
+  localparam int OUT_DEPTH = 3;
+  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int SUBCH_SLOTS = 1 << SUBCH_W;
 
   typedef struct packed {
@@ -61,6 +62,8 @@ module qz_rob
   logic       [NUM_ENTRIES-1:0]            busy_nxt;
   logic       [NUM_ENTRIES-1:0]            back_r;
   logic       [NUM_ENTRIES-1:0]            back_nxt;
+  logic       [NUM_ENTRIES-1:0]            seen_r;
+  logic       [NUM_ENTRIES-1:0]            seen_nxt;
   logic       [NUM_ENTRIES-1:0]            pred_done_r;
   logic       [NUM_ENTRIES-1:0]            pred_done_nxt;
   logic       [NUM_ENTRIES-1:0]            release_r;
@@ -126,7 +129,9 @@ module qz_rob
   out_line_t                               out_head;
   logic                                    out_full;
   logic                                    out_valid;
-  logic       [            1:0]            out_used;
+  logic       [  OUT_CNT_W-1:0]            out_count_r;
+  logic       [  OUT_CNT_W-1:0]            out_count_nxt;
+  logic       [    OUT_CNT_W:0]            out_used;
 
   // Join subchannel and tag into an entry index
   function automatic logic [ENTRY_W-1:0] entry_of(logic [SUBCH_W-1:0] subch, logic [TAG_W-1:0] tag);
@@ -172,11 +177,28 @@ module qz_rob
   assign o_free_valid = free_valid_pad[NUM_SUBCH-1:0];
   assign o_free_tag = free_tag_pad[NUM_SUBCH-1:0];
 
-  // Count output lines, queued and in flight. A line leaving in this cycle frees
-  // its slot at once, which keeps a single-ID stream at one line per cycle with
-  // two output entries, at the cost of a path from RREADY to the RAM read enable.
-  assign out_used = {out_full, out_valid && !out_full} + {1'b0, inflight_r};
-  assign credit_ok = (out_used <= 2'd1) || ((out_used == 2'd2) && i_line_pop);
+  // Count output lines, queued and in flight. The third output entry lets a
+  // single-ID stream run at one line per cycle from registered counts alone,
+  // which keeps RREADY and the head line's beat count off the pick path.
+  always_comb begin
+    out_count_nxt = out_count_r;
+    if (inflight_r && !i_line_pop) begin
+      out_count_nxt = out_count_r + 1'b1;
+    end else if (!inflight_r && i_line_pop) begin
+      out_count_nxt = out_count_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_count_r <= '0;
+    end else begin
+      out_count_r <= out_count_nxt;
+    end
+  end
+
+  assign out_used = {1'b0, out_count_r} + (OUT_CNT_W + 1)'(inflight_r);
+  assign credit_ok = out_used < (OUT_CNT_W + 1)'(OUT_DEPTH);
 
   // Read out the registered pick
   assign pick_fire = cand_valid_r && credit_ok;
@@ -239,6 +261,7 @@ module qz_rob
   always_comb begin
     busy_nxt = (busy_r & ~free_now) | alloc_onehot;
     back_nxt = (back_r | ret_onehot) & ~free_now & ~alloc_onehot;
+    seen_nxt = back_r & ~free_now & ~alloc_onehot;
     pred_done_nxt = ((pred_done_r | release_r) & ~alloc_onehot) |
         (alloc_onehot & {NUM_ENTRIES{!alloc_linked}});
     for (int i = 0; i < NUM_IDS; i++) begin
@@ -254,7 +277,9 @@ module qz_rob
   // line by line in this order, and the beats of one line always leave
   // together. A new entry is never eligible in its first cycle, so allocation
   // does not enter the choice and the successor release skips the alloc term.
-  assign eligible_nxt = busy_r & ~free_now & (back_r | ret_onehot) &
+  // A returned line is eligible from the second cycle after its return, which
+  // keeps the read-return ports off the pick path.
+  assign eligible_nxt = busy_r & ~free_now & back_r &
       (pred_done_r | release_r | (pick_fire ? pred_picked : '0));
   assign prio_nxt = pick_fire ? cand_above_r : prio_r;
   assign eligible_prio = eligible_nxt & prio_nxt;
@@ -268,6 +293,7 @@ module qz_rob
     if (!i_rst_n) begin
       busy_r <= '0;
       back_r <= '0;
+      seen_r <= '0;
       pred_done_r <= '0;
       release_r <= '0;
       poison_r <= '0;
@@ -279,6 +305,7 @@ module qz_rob
     end else begin
       busy_r <= busy_nxt;
       back_r <= back_nxt;
+      seen_r <= seen_nxt;
       pred_done_r <= pred_done_nxt;
       release_r <= release_nxt;
       poison_r <= poison_nxt;
@@ -383,7 +410,7 @@ module qz_rob
   logic [NUM_ENTRIES-1:0] check_prio;
   logic [NUM_ENTRIES-1:0] check_pick;
 
-  assign eligible_now = busy_r & back_r & (pred_done_r | release_r);
+  assign eligible_now = busy_r & seen_r & (pred_done_r | release_r);
   assign check_prio = eligible_now & prio_r;
   assign check_pick = (check_prio != '0) ? (check_prio & ~(prefix_or(
       check_prio
@@ -449,8 +476,14 @@ module qz_rob
   else $error("ID tail does not name a live entry of the ID");
 
   a_out_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_used <= 2'd2)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_used <= (OUT_CNT_W + 1)'(OUT_DEPTH))
   else $error("output FIFO overcommitted");
+
+  a_out_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (out_count_r == '0) == !out_valid && (out_count_r == OUT_CNT_W'(OUT_DEPTH)) == out_full)
+  else $error("output line count disagrees with the output FIFO");
 
   a_out_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
