@@ -28,6 +28,8 @@ rtl/qz_sched.sv
 rtl/qz_ecc_enc.sv
 rtl/qz_ecc_dec.sv
 rtl/qz_phy_if.sv
+rtl/qz_recovery_data.sv
+rtl/qz_recovery.sv
 rtl/qz_log_merge.sv
 rtl/qz_scrub.sv
 rtl/qz_rh_count.sv
