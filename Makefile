@@ -20,7 +20,7 @@ include dv/tb/tb.mk
 include dv/model/model.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test mutants model clean \
-        test-hmatrix test-ecc test-phy-if test-wq test-scrub test-sched test-rh test-top test-top-verilator tb-build-sim
+        test-hmatrix test-ecc test-phy-if test-recovery test-wq test-scrub test-sched test-rh test-top test-top-verilator tb-build-sim
 
 all: lint elab test
 
@@ -44,7 +44,7 @@ elab:
 
 # Self-checking tests; dv/run_suite.sh runs the targets below and adds up their results
 test:
-	@dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-wq test-scrub test-sched test-rh tb-selftest test-model test-top test-top-verilator
+	@dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-recovery test-wq test-scrub test-sched test-rh tb-selftest test-model test-top test-top-verilator
 
 # Parity-check matrix proof
 $(BUILD)/venv/done:
@@ -70,6 +70,25 @@ test-sched:
 
 test-phy-if:
 	$(call SIM_RUN,dv/unit/ecc/tb_qz_phy_if.f,tb_qz_phy_if,$(SEED),qz_phy_if)
+
+# Recovery engine unit testbench, one run per seed, each from a random start state
+RECOVERY_SEEDS ?= 1 2 3 4
+
+test-recovery:
+	@mkdir -p $(BUILD)/recovery
+	@passed=0; failed=0; \
+	for seed in $(RECOVERY_SEEDS); do \
+	  log=$(BUILD)/recovery/seed_$$seed.log; \
+	  echo "test-recovery: seed $$seed"; \
+	  { $(call SIM_RUN,dv/unit/recovery/tb_qz_recovery.f,tb_qz_recovery,$$seed,qz_recovery) \
+	    +seed=$$seed; echo $$? >$$log.status; } 2>&1 | tee $$log; \
+	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+	  [ -n "$$line" ] || line="0 passed, 1 failed"; \
+	  seed_passed=$${line%% passed*}; seed_failed=$${line#*, }; seed_failed=$${seed_failed%% failed*}; \
+	  [ "$$(cat $$log.status)" = 0 ] || [ $$seed_failed -ne 0 ] || seed_failed=1; \
+	  passed=$$((passed + seed_passed)); failed=$$((failed + seed_failed)); \
+	done; \
+	echo "test-recovery: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # Tracker unit testbench, one run per seed, each from a random start state
 RH_SEEDS ?= 1 2 3
