@@ -850,10 +850,22 @@ skips a marked rank. A write of the poison signature logs a record of type
 stored poison, or of type scrub poison for an isolation that the scrubber
 requested.
 
+An isolation counts as requested by the scrubber when a scrub request queued
+it, even if host or RMW requests are merged into it later. Every record of an
+isolation names its line. The isolation-result record also carries the
+result code, and the device when one was marked. The hard single-bit fault
+record carries the device, beat and syndrome of the corrected bit. A step 2
+verdict of stored poison counts as clean, because the line already reads as
+poison, so nothing is written. A hard single-bit fault enters the table of
+known faults unless that bit of that line is already in it, and replaces the
+oldest entry when the table is full.
+
 A reset stops an isolation at once. The line then holds the pattern of step
 3, or the data of the step it had reached, and its waiting reads are lost with
-the rest of the queues. An ADR lets a running isolation and the queued ones
-finish before the drain ends.
+the rest of the queues. The reset also empties the table of known hard
+single-bit faults. An ADR lets a running isolation and the queued ones finish
+before the drain ends. A scrub request that arrives during the drain is
+dropped, because no scrub read starts in the drain.
 
 Patrol scrub
 ~~~~~~~~~~~~

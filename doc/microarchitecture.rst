@@ -293,8 +293,13 @@ Recovery engine
 ``qz_recovery`` takes isolation requests on three ports, from ``qz_rq``,
 ``qz_wq`` and ``qz_scrub`` (``iso_req_t`` with valid and ready, fixed
 priority RMW, host, scrub), merges a request equal to a queued or running
-line, and queues the rest in a four-entry FIFO. It runs one isolation at a
-time as a sequence of steps, each of which issues one command pair or waits:
+line, and queues the rest in a four-entry FIFO. A request whose line is queued
+or running is taken at once. Of the other requests, the one of highest
+priority is taken in each cycle, and it is queued if the FIFO has room and
+dropped otherwise. In its release cycle the running line no longer merges, so
+a read that starts to wait in that cycle gets an isolation of its own. The
+engine runs one isolation at a time as a sequence of steps, each of which
+issues one command pair or waits:
 
 .. list-table::
    :header-rows: 1
@@ -307,9 +312,9 @@ time as a sequence of steps, each of which issues one command pair or waits:
      - RD with normal decoding, keep the raw line (640 bits), the corrected
        data (512 bits), the verdict and the corrected beat and bit
    * - ``ZERO_WR``, ``ZERO_RD``
-     - raw WR of zeros, raw RD, accumulate the failing bits of each device
+     - raw WR of pattern A, raw RD, accumulate the failing bits of each device
    * - ``ONE_WR``, ``ONE_RD``
-     - the same with ones
+     - the same with the complement of pattern A
    * - ``CLASSIFY``
      - the result table of the specification, ``mark_set`` if one device
    * - ``RESTORE``
@@ -319,11 +324,22 @@ time as a sequence of steps, each of which issues one command pair or waits:
 
 A raw read returns on ``dec_line`` with source ``SRC_RECOVERY`` and its
 beats on ``raw_line``. The engine owns one outstanding command at a time,
-so the result always belongs to the step that waits for it. While the
-engine has a command to issue it drives ``rec_hold`` for the line's bank.
-``iso_busy`` is high while an isolation runs or is queued, and the queues
-read it to choose between poison and waiting. In drain mode the engine goes
-on until its FIFO is empty. A reset clears the FIFO and the step.
+so the result always belongs to the step that waits for it. It drives
+``rec_hold`` for the line's bank from ``READ`` to the take of the
+``RESTORE`` WR, waits for read data included. Its requests are formed from
+the bank table of the previous cycle, and none is presented in the cycle
+after a take, so that the table already shows the command. ``iso_busy`` is
+high while an isolation runs or is queued, from the cycle after a request is
+queued to the release, and the queues read it to choose between poison and
+waiting. ``iso_done`` is high in the release cycle, in which ``blk`` is
+already low. In drain mode the engine goes on until its FIFO is empty and
+drops new scrub requests, and ``o_idle`` also waits for the write data of
+the last WR. A reset clears the FIFO, the step and the hard-bit table.
+
+The engine is split in two. ``qz_recovery`` holds the request ports, the
+FIFO, the steps, the command requests, the records and the hard-bit table.
+``qz_recovery_data`` holds the saved line, the failing-bit map, the first
+classify stage and the write-data pipeline.
 
 The engine keeps the last 16 hard single-bit faults (``hard_bit_t``) in
 flops and gives them to the PHY interface, which compares the address, beat
