@@ -12,6 +12,7 @@ module tb_qz_rh;
   localparam int CLEAR_LIMIT = 4000;
   localparam int LOG_LIMIT = 2;
   localparam int HOT_MAX = 64;
+  localparam int STALL_LIMIT = 2000;
   localparam longint PROGRESS_EVERY = 200000;
 
   // Reference model
@@ -180,6 +181,7 @@ module tb_qz_rh;
   longint log_seen;
   longint log_late_since;
   longint clear_since;
+  longint request_since;
   longint counted_acts;
   longint host_acts;
   longint tracker_cmds;
@@ -523,7 +525,10 @@ module tb_qz_rh;
     bit is_act;
     bit legal;
     taken = 1'b0;
-    if (!rh_row.valid) return;
+    if (!rh_row.valid) begin
+      request_since = cycle;
+      return;
+    end
     rank = int'(rh_row.addr.rank);
     bank = int'({rh_row.addr.bg, rh_row.addr.bank});
     row  = int'(rh_row.addr.row);
@@ -541,7 +546,23 @@ module tb_qz_rh;
       error("tracker request to a rank that is not built");
       return;
     end
+    // A held bank changes only by the tracker's own commands, so a request
+    // that does not fit the bank state is never right
+    if (is_act == bank_open[bank_index(rank, bank)]) begin
+      error($sformatf(
+            "tracker requests %s of rank %0d bank %0d, which is %s",
+            is_act ? "ACT" : "PRE",
+            rank,
+            bank,
+            is_act ? "open" : "closed"
+            ));
+    end
+    if (cycle - request_since > STALL_LIMIT) begin
+      error($sformatf("tracker request waits %0d cycles", cycle - request_since));
+      request_since = cycle;
+    end
     if (!legal || !chance(test.take_rate)) return;
+    request_since = cycle;
 
     result = rhm_tracker_cmd(cycle, int'(is_act), rank, bank, row,
                              int'(bank_open[bank_index(rank, bank)]));
@@ -663,6 +684,7 @@ module tb_qz_rh;
     end
     log_late_since = 0;
     clear_since = 0;
+    request_since = 0;
 
     // Start-up clear
     ready_at = -1;
