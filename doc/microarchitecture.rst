@@ -24,7 +24,8 @@ Unit map
    `-- qz_subch           one per subchannel
        |-- qz_rq          read queue, forwarding, read return, waiting reads
        |-- qz_wq          write queue, merge pipeline, write-data RAM
-       |-- qz_sched       command arbitration and issue, direction, start-up
+       |-- qz_sched       command issue, direction, start-up, look-ahead hold-back
+       |   |-- qz_sched_arb     checks and fixed priorities of the command slots
        |   |-- qz_bank_timing   per-bank and per-rank timing, bank table
        |   |-- qz_refresh       refresh machine, one per rank
        |   `-- qz_power         power-down, drain, self-refresh entry and exit
@@ -475,10 +476,29 @@ Power control and ADR
 ---------------------
 
 ``qz_power`` is part of ``qz_sched``. Per rank it keeps an idle counter and a
-state (awake, entering power-down, power-down, waking, precharging for
-self-refresh, self-refresh, leaving self-refresh). It drives
-``rank_asleep`` to the scheduler's other requesters and pauses the refresh
-machine of a rank in self-refresh, which restarts with no debt after SRX.
+state (awake, power-down, precharging for self-refresh, self-refresh). PDE
+is its lowest request and PDX, PREab, SRE and SRX rank just below a forced
+refresh. It drives ``rank_asleep`` to the scheduler's other requesters and
+pauses the refresh machine of a rank in self-refresh, which restarts with no
+debt after SRX. The waits of ``T_XP``, ``T_XS``, ``T_CKSRE``, ``T_CPDED`` and
+``T_PD`` are counted in ``qz_rank_timing``, so the eligibility vectors stay
+exact, and the vectors of a rank that ``qz_power`` holds are low.
+
+The queues report their occupancy for the whole subchannel, so power control
+treats a request in either queue as work for every rank. A rank is idle for
+power-down only while both queues are empty, no other requester names the
+rank, its banks are closed, no refresh of the rank is requested or owed, and
+``qz_phy_if`` reports no read in flight and no write data pending
+(``phy_idle``). Any queued request wakes every rank in power-down. The same
+rule keeps refresh pull-in off while either queue holds a request, and a rank
+also has to be quiet for 63 cycles, counted from start-up, before it pulls a
+refresh in. A refresh that is not forced gives up its precharged banks when
+work arrives, so a pulled-in REF never waits in front of a request.
+
+``qz_sched_arb`` holds the checks of every request against the eligibility of
+its cycle, the held banks, the blocked line and the fixed priorities of both
+slots, and forms the issued commands. ``qz_sched`` keeps the start-up, the
+direction, the rank activity and the look-ahead hold-back.
 ``qz_adr`` in ``qz_dmc`` registers the synchronized request, stops the
 front end's acceptance, drives ``drain`` to every subchannel, and raises
 ``o_adr_done`` when every subchannel reports its ranks in self-refresh for
