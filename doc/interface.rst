@@ -669,6 +669,11 @@ Each rank counts ``T_REFI`` and keeps a refresh debt. Refresh is postponed while
 the rank is busy, up to ``REF.POSTPONE`` intervals, pulled in by up to
 ``REF.PULLIN`` intervals while the rank is idle, and forced when the debt
 reaches the postponement limit. The debt never exceeds ``REF.POSTPONE + 1``.
+A rank is idle for a pull-in when no request waits in either queue of its
+subchannel, no other requester asks for the rank, and it has been quiet for
+63 cycles, counted from start-up. A refresh below the postponement limit
+gives way as soon as a request arrives, also between its precharge and its
+REF.
 
 With ``REF.SAMEBANK`` clear, a refresh is a REFab after every bank of the rank
 is precharged. With ``REF.SAMEBANK`` set, a refresh interval is served by four
@@ -1061,6 +1066,12 @@ bank closed, for ``PD_IDLE`` consecutive cycles, is sent PDE once ``T_RP`` and
 than ``T_CPDED`` and ``T_PD`` after PDE, as soon as any requester needs it, a
 refresh falls due, or an ADR starts. No command goes to the rank for ``T_XP``
 after PDX. A rank in power-down does not pull refreshes in.
+
+The queues of a subchannel are shared by its ranks, so a request waiting in
+either queue counts as a queued request for every rank of the subchannel. A
+rank therefore enters power-down only when both queues are empty, and any
+request that arrives wakes every rank of the subchannel that is in
+power-down. A refresh that is owed also keeps a rank out of power-down.
 
 Registers
 ---------
