@@ -1141,15 +1141,22 @@ module tb_qz_recovery;
   endtask
 
   // Reset at each step of an isolation, then one more isolation runs normally
-  task automatic run_reset(seen_e step);
+  task automatic run_reset(string name, seen_e step, int delay, bit hold_takes = 1'b0);
     dram_addr_t addr;
-    $display("reset at step %s", step.name());
+    $display("reset in step %s", name);
     addr = random_addr();
     set_line(addr, dead(int'(next_random() % NUM_DEVICES), DEAD_ONE), random_line());
     request(1, addr);
-    while (seen != step) @(posedge clk);
-    repeat (next_random() % 2) @(posedge clk);
+
+    // Count from the middle of the cycle after the step was seen, so that the
+    // reset is sampled at the end of that cycle plus the delay
+    while (seen != step) @(negedge clk);
+    if (hold_takes) begin
+      take_percent = 0;
+    end
+    repeat (delay) @(negedge clk);
     rst_n <= 1'b0;
+    take_percent = 60;
     @(posedge clk);
 
     // Forget everything that the reset clears
@@ -1258,9 +1265,17 @@ module tb_qz_recovery;
     timing.wl   = 8'd16;
     run_drain();
 
-    for (int step = int'(SEEN_BLOCK); step <= int'(SEEN_RESTORE_TAKE); step++) begin
-      run_reset(seen_e'(step));
-    end
+    // Reset in every step, found from the commands and lines seen outside
+    run_reset("BLOCK", SEEN_BLOCK, int'(next_random() % 3));
+    run_reset("READ", SEEN_READ_TAKE, 0);
+    run_reset("ZERO_WR", SEEN_READ_DATA, int'(next_random() % 2));
+    run_reset("ZERO_RD", SEEN_ZERO_WR_TAKE, 1);
+    run_reset("ONE_WR", SEEN_ZERO_RD_DATA, int'(next_random() % 2));
+    run_reset("ONE_RD", SEEN_ONE_WR_TAKE, 1);
+    run_reset("CLASSIFY, first cycle", SEEN_ONE_RD_DATA, 0);
+    run_reset("CLASSIFY, second cycle", SEEN_ONE_RD_DATA, 1);
+    run_reset("RESTORE", SEEN_ONE_RD_DATA, 6, 1'b1);
+    run_reset("RELEASE", SEEN_RESTORE_TAKE, 0);
 
     $display(
         "%0d isolations: clean %0d, transient %0d, hard bit %0d, marked %0d, several %0d, skipped %0d; %0d merged, %0d dropped",
