@@ -29,12 +29,11 @@ module qz_recovery
     output logic     o_scrub_req_ready,
 
     // Scheduler
-    output aux_row_t  o_rec_row,
-    input  logic      i_rec_row_take,
-    output aux_col_t  o_rec_col,
-    input  logic      i_rec_col_take,
-    output logic      o_rec_hold_valid,
-    output bank_idx_t o_rec_hold_bank,
+    output aux_row_t    o_rec_row,
+    input  logic        i_rec_row_take,
+    output aux_col_t    o_rec_col,
+    input  logic        i_rec_col_take,
+    output line_bcast_t o_rec_hold,
 
     // PHY interface
     output logic                         o_wr_data_valid,
@@ -437,8 +436,8 @@ module qz_recovery
 
   assign o_rec_row = row_r;
   assign o_rec_col = col_r;
-  assign o_rec_hold_valid = step_r >= STEP_READ && step_r <= STEP_RESTORE;
-  assign o_rec_hold_bank = {run_r.addr.rank, run_r.addr.bg, run_r.addr.bank};
+  assign o_rec_hold.valid = step_r >= STEP_READ && step_r <= STEP_RESTORE;
+  assign o_rec_hold.addr = run_r.addr;
 
   // Write data and pattern test
   assign wr_take = i_rec_col_take && o_rec_col.cmd == COL_WR;
@@ -623,7 +622,7 @@ module qz_recovery
 
   a_request_under_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rec_row.valid || o_rec_col.valid |-> o_blk.valid && o_rec_hold_valid)
+                   o_rec_row.valid || o_rec_col.valid |-> o_blk.valid && o_rec_hold.valid)
   else $error("command request outside the block or the hold");
 
   a_block_held :

@@ -98,8 +98,7 @@ module tb_qz_recovery;
   logic                             row_take;
   aux_col_t                         rec_col;
   logic                             col_take;
-  logic                             hold_valid;
-  bank_idx_t                        hold_bank;
+  line_bcast_t                      hold;
   logic                             wr_data_valid;
   rec_wr_data_t                     wr_data;
   logic                             dec_valid;
@@ -202,8 +201,7 @@ module tb_qz_recovery;
       .i_rec_row_take   (row_take),
       .o_rec_col        (rec_col),
       .i_rec_col_take   (col_take),
-      .o_rec_hold_valid (hold_valid),
-      .o_rec_hold_bank  (hold_bank),
+      .o_rec_hold       (hold),
       .o_wr_data_valid  (wr_data_valid),
       .o_wr_data        (wr_data),
       .i_dec_valid      (dec_valid),
@@ -578,11 +576,10 @@ module tb_qz_recovery;
       if (rec_row.valid || rec_col.valid) begin
         record(run_valid && blk.valid && rd_pending_q.size() == 0,
                "command request outside an isolation or with a read outstanding");
-        record(hold_valid && hold_bank == bank_of(run.addr),
-               "request without the hold of its bank");
+        record(hold.valid && hold.addr == run.addr, "request without the hold of its line");
       end
-      if (hold_valid) begin
-        record(blk.valid && hold_bank == bank_of(run.addr), "hold outside the block");
+      if (hold.valid) begin
+        record(blk.valid && hold.addr == run.addr, "hold outside the block");
       end
       if (rec_row.valid) begin
         record(rec_row.addr == run.addr, "row request for another line");
@@ -1177,7 +1174,7 @@ module tb_qz_recovery;
     repeat (3) @(posedge clk);
     record(
         !blk.valid && !iso_busy && engine_idle && !rec_row.valid && !rec_col.valid &&
-               !wr_data_valid && !log_valid && !mark_set.valid && !hold_valid,
+               !wr_data_valid && !log_valid && !mark_set.valid && !hold.valid,
         "engine not idle after reset");
     check_hard_bits();
 
