@@ -102,8 +102,8 @@ module qz_sched
   // Start-up
   // The scheduler leaves its idle state only once the tracker has cleared its
   // tables, and an enable written during an ADR waits for the ADR to end. The
-  // controller counts as started once it runs or has sent a command, because
-  // a write accepted after that must reach DRAM before an ADR is done.
+  // controller counts as started for an ADR once it has sent a command or
+  // queued a write.
   state_e state_r;
   state_e state_nxt;
   logic sr_start;
@@ -154,7 +154,7 @@ module qz_sched
       started_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      if (serving || (o_row_issue.cmd != ROW_NOP)) begin
+      if (started || (o_row_issue.cmd != ROW_NOP)) begin
         started_r <= 1'b1;
       end
     end
@@ -163,7 +163,7 @@ module qz_sched
   // Queued requests still complete after a disable, so only the front end stops
   assign serving   = (state_r == ST_RUN);
   assign o_running = serving && i_enable;
-  assign started   = started_r || serving;
+  assign started   = started_r || (i_wq_occupancy != '0);
 
   // Bank and rank timing
   // The queues pick from the look-ahead vectors, and the scheduler checks
@@ -241,7 +241,7 @@ module qz_sched
     qz_refresh u_refresh (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
-        .i_enable       (serving && !self_refresh[r]),
+        .i_enable       (serving && !self_refresh[r] && (started || !i_drain)),
         .i_refi         (i_timing.refi),
         .i_samebank     (i_cfg.ref_samebank),
         .i_postpone     (i_cfg.ref_postpone),

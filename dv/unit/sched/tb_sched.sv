@@ -206,6 +206,7 @@ module tb_sched;
     int drains;
     bit gaps;
     bit early_writes;
+    bit end_drain;
     bit split_ranks;
     bit act_spacing;
     int rh_wait;
@@ -224,10 +225,17 @@ module tb_sched;
   int stream_next;
   int stream_cas;
 
+  // Stop the run once a test has shown enough errors, so a broken design
+  // fails in seconds rather than running every test to its limits
+  localparam int ERROR_LIMIT = 10;
+
   task automatic fail(input string message);
     errors++;
-    if (errors <= 10) begin
-      $display("ERROR cycle %0d: %s", cycle, message);
+    $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors == ERROR_LIMIT) begin
+      $display("test %s FAILED with %0d errors, stopping", test.name, errors);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(0);
     end
   endtask
 
@@ -457,6 +465,7 @@ module tb_sched;
     need({kind, " tRP"}, d, cb[b].t_pre, int'(timing.rp), 1'b0, 1'b0);
   endtask
 
+  // Set by the first command or queued write, after which an ADR must drain
   bit cmd_seen;
 
   task automatic check_row(input row_issue_t ri, input longint c);
@@ -1334,6 +1343,15 @@ module tb_sched;
       fail("ACT or column command after the drain finished");
     end
 
+    // A starved read goes ahead of an urgent RMW in read mode, and an aged
+    // write ahead of a starved read in write mode
+    if (!write_mode && rd_row_cand.urgent && u_dut.u_arb.rd_row_ok && wq_row_take) begin
+      fail("urgent write-queue row command ahead of a starved read in read mode");
+    end
+    if (write_mode && wq_row_cand.urgent && u_dut.u_arb.wq_row_ok && rd_row_take) begin
+      fail("read row command ahead of an urgent write-queue row command in write mode");
+    end
+
     // Fixed priorities of the tracker and the recovery engine
     rh_ok = aux_row_eligible(rh_row);
     rec_ok = aux_row_eligible(rec_row) &&
@@ -1382,8 +1400,9 @@ module tb_sched;
   task automatic check_power();
     bit all_sr;
     bit started;
-    all_sr  = 1'b1;
-    started = first_run_cycle >= 0 || cmd_seen;
+    all_sr = 1'b1;
+    if (wq_occupancy != '0) cmd_seen = 1'b1;
+    started = cmd_seen;
     for (int r = 0; r < NUM_RANKS; r++) begin
       all_sr &= cr[r].in_sr && (cycle - cr[r].sre_cycle >= longint'(timing.cksre));
     end
@@ -1682,7 +1701,7 @@ module tb_sched;
     cfg.ref_samebank = test.samebank;
     cfg.ref_postpone = POSTPONE_W'(rand_range(0, 4));
     cfg.ref_pullin = POSTPONE_W'(rand_range(0, 4));
-    if (test.one_index) cfg.ref_pullin = '0;
+    if (test.one_index || test.end_drain) cfg.ref_pullin = '0;
     if (test.early_writes) begin
       cfg.ref_postpone = POSTPONE_W'(4);
       cfg.ref_pullin   = POSTPONE_W'(4);
@@ -1882,6 +1901,10 @@ module tb_sched;
       end
     end
 
+    // An ADR of an idle subchannel: the ranks leave self-refresh with no debt
+    if (test.end_drain) run_drain(test.drains);
+    traffic_on = 1'b0;
+
     // Let refresh run on idle ranks for a while; with power-down off they pull refreshes in
     repeat (2 * int'(timing.refi)) @(posedge clk);
     if (first_run_cycle < 0) fail("never started running");
@@ -1926,6 +1949,7 @@ module tb_sched;
     t.drains = 0;
     t.gaps = 1'b0;
     t.early_writes = 1'b0;
+    t.end_drain = 1'b0;
     t.split_ranks = 1'b0;
     t.act_spacing = 1'b0;
     t.rh_wait = 3;
@@ -2001,6 +2025,7 @@ module tb_sched;
                           30, 20000);
     tests[17].aux_rate = 10;
     tests[17].drains = 2;
+    tests[17].end_drain = 1'b1;
 
     // Power-down between bursts, with refresh and an ADR
     tests[18] = make_test("power_down", 32'h0bd0_0001, 0, 1'b0, 1'b0, 1'b0, 40, 30, 20, 40000);
