@@ -268,6 +268,7 @@ void Tb::tick() {
   dut_->eval(true);
   ++cycle;
   watchdog();
+  if (on_tick) on_tick();
 }
 
 // Print the port activity of this cycle

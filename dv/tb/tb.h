@@ -86,7 +86,8 @@ class Tb {
   MiscPins misc;
   uint64_t cycle = 0;
 
-  // Clocking
+  // Clocking; on_tick runs at the end of every cycle
+  std::function<void()> on_tick;
   void tick();
   void run(uint64_t cycles);
   bool wait_for(const std::function<bool()>& done, uint64_t limit, const char* what);
