@@ -538,7 +538,13 @@ module tb_sched;
         if (int'(ri.bank) != cr[r].refsb_count % BANKS_PER_BG) begin
           fail($sformatf("REFsb to bank index %0d out of turn", ri.bank));
         end
-        if (cr[r].refsb_count % BANKS_PER_BG == 0) check_pullin(r);
+        if (cr[r].refsb_count % BANKS_PER_BG == 0) begin
+          check_pullin(r);
+          if (cr[r].debt <= -int'(cfg.ref_pullin)) begin
+            fail($sformatf(
+                 "REFsb round of rank %0d pulled in past the limit, debt %0d", r, cr[r].debt));
+          end
+        end
         cr[r].refsb_count++;
         if (cr[r].refsb_count % BANKS_PER_BG == 0) cr[r].debt--;
         cr[r].t_refsb[ri.bank] = d;
@@ -2021,6 +2027,7 @@ module tb_sched;
         make_test("adr_drain_allbank", 32'h0ad2_0001, 0, 1'b0, 1'b0, 1'b0, 40, 40, 20, 30000);
     tests[16].aux_rate = 10;
     tests[16].drains = 3;
+    tests[16].end_drain = 1'b1;
     tests[17] = make_test("adr_drain_samebank_resume", 32'h0ad2_0002, 0, 1'b1, 1'b1, 1'b0, 40, 40,
                           30, 20000);
     tests[17].aux_rate = 10;
