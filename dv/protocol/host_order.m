@@ -9,10 +9,13 @@ const
   NUM_TAG : 2;
   RET_DEPTH : 3;
   PERSIST_LINE : 0;
+  FAULT_LINE : 0;
+  PATTERN : NUM_OP + 1;
 
   -- Rules under test. Each is set false only to show its counterexample.
   FWD_COUNT_RULE : true;
   RMW_HOLD_RULE : true;
+  ISO_WAIT_RULE : true;
 
 type
   id_t : scalarset(NUM_ID);
@@ -20,7 +23,8 @@ type
   byte_t : 0..NUM_BYTE-1;
   op_t : 1..NUM_OP;
   op_count_t : 0..NUM_OP;
-  version_t : 0..NUM_OP;
+  -- PATTERN stands for the isolation's test pattern
+  version_t : 0..PATTERN;
   slot_t : scalarset(NUM_SLOT);
   tag_t : scalarset(NUM_TAG);
   chain_idx_t : 0..NUM_TAG-1;
@@ -37,10 +41,11 @@ type
 
   kind_e : enum { K_READ, K_WRITE, K_FENCE };
   op_state_e : enum { OP_IDLE, OP_OPEN, OP_DONE };
-  tag_state_e : enum { T_FREE, T_DRAM, T_DRAM_OUT, T_FWD, T_DATA };
-  slot_state_e : enum { S_FREE, S_OPEN, S_ISSUED };
-  rmw_e : enum { RMW_NONE, RMW_NEED, RMW_OUT };
-  src_e : enum { SRC_HOST, SRC_RMW };
+  tag_state_e : enum { T_FREE, T_DRAM, T_DRAM_OUT, T_ISO_WAIT, T_FWD, T_DATA };
+  slot_state_e : enum { S_FREE, S_OPEN, S_ISSUED, S_SENT };
+  rmw_e : enum { RMW_NONE, RMW_NEED, RMW_OUT, RMW_ISO_WAIT };
+  src_e : enum { SRC_HOST, SRC_RMW, SRC_ISO };
+  iso_state_e : enum { ISO_IDLE, ISO_BLOCK, ISO_READ_OUT, ISO_RESTORE };
   adr_e : enum { ADR_IDLE, ADR_DRAIN, ADR_DONE };
 
   op_r : record
@@ -83,6 +88,12 @@ type
     count : chain_count_t;
   end;
 
+  iso_r : record
+    state : iso_state_e;
+    line : line_t;
+    saved : word_t;
+  end;
+
   ret_r : record
     src : src_e;
     tag : tag_t;
@@ -109,6 +120,9 @@ var
   ret : array[ret_idx_t] of ret_r;
   ret_count : ret_count_t;
 
+  -- isolation
+  iso : iso_r;
+
   -- ADR
   adr : adr_e;
   adr_used : boolean;
@@ -116,6 +130,7 @@ var
   -- reference state
   acked : array[line_t] of word_t;
   queued_version : array[line_t] of word_t;
+  landed : array[line_t] of word_t;
 
 -- Helpers
 
@@ -181,6 +196,37 @@ end;
 function slot_complete(s : slot_t) : boolean;
 begin
   return slots[s].state != S_FREE & (strb_full(slots[s].strb) | slots[s].filled);
+end;
+
+-- Lines under an isolation take no RD or WR of the host or the write queue
+function blocked(l : line_t) : boolean;
+begin
+  return iso.state != ISO_IDLE & iso.line = l;
+end;
+
+-- A RD of a line is placed after the data of every earlier WR of that line
+function wr_data_pending(l : line_t) : boolean;
+begin
+  return exists s : slot_t do slots[s].state = S_ISSUED & slots[s].line = l end;
+end;
+
+-- Only FAULT_LINE faults, so a request either starts the isolation or
+-- merges with the running one, and no request queue is needed.
+procedure request_iso(l : line_t);
+begin
+  if iso.state = ISO_IDLE then
+    iso.state := ISO_BLOCK;
+    iso.line := l;
+  else
+    assert iso.line = l "isolation of another line requested while one runs";
+  endif;
+end;
+
+procedure free_iso();
+begin
+  iso.state := ISO_IDLE;
+  undefine iso.line;
+  undefine iso.saved;
 end;
 
 procedure free_tag(t : tag_t);
@@ -264,6 +310,12 @@ begin
     end;
   end;
   ret_count := 0;
+  free_iso();
+  for l : line_t do
+    for b : byte_t do
+      landed[l][b] := 0;
+    end;
+  end;
   adr := ADR_IDLE;
   adr_used := false;
 end;
@@ -361,7 +413,7 @@ ruleset l : line_t do
           e.strb[b] := true;
         endif;
       end;
-      if strb_full(e.strb) & e.rmw = RMW_NEED then
+      if strb_full(e.strb) & (e.rmw = RMW_NEED | e.rmw = RMW_ISO_WAIT) then
         e.rmw := RMW_NONE;
       endif;
     endalias;
@@ -453,6 +505,7 @@ ruleset i : id_t do
     end;
     assert tags[t].data_line = ops[o].line "read returned the data of another line";
     for b : byte_t do
+      assert tags[t].data[b] != PATTERN "read returned the isolation's test pattern";
       assert tags[t].data[b] >= ops[o].floor[b]
         "read accepted after a B returned data older than that write";
     end;
@@ -474,7 +527,8 @@ endruleset;
 -- Host reads are held while ADR drains.
 ruleset t : tag_t do
   rule "issue host RD"
-    tags[t].state = T_DRAM & adr = ADR_IDLE & ret_count < RET_DEPTH
+    tags[t].state = T_DRAM & adr = ADR_IDLE & ret_count < RET_DEPTH &
+    !blocked(tags[t].line) & !wr_data_pending(tags[t].line)
   ==>
   begin
     tags[t].state := T_DRAM_OUT;
@@ -485,7 +539,8 @@ endruleset;
 
 ruleset s : slot_t do
   rule "issue RMW RD"
-    slots[s].state = S_OPEN & slots[s].rmw = RMW_NEED & ret_count < RET_DEPTH
+    slots[s].state = S_OPEN & slots[s].rmw = RMW_NEED & ret_count < RET_DEPTH &
+    !blocked(slots[s].line) & !wr_data_pending(slots[s].line)
   ==>
   begin
     slots[s].rmw := RMW_OUT;
@@ -494,21 +549,32 @@ ruleset s : slot_t do
   endrule;
 endruleset;
 
--- DRAM applies commands in issue order, so the write lands at the WR. The
--- data read-out is folded into the WR because no merge follows it.
+-- The WR takes the entry's data, which DRAM holds once the data is sent.
+-- The data read-out is folded into the WR because no merge follows it.
 ruleset s : slot_t do
   rule "issue WR"
-    slots[s].state = S_OPEN & slot_complete(s)
+    slots[s].state = S_OPEN & slot_complete(s) &
+    !blocked(slots[s].line) & !wr_data_pending(slots[s].line)
   ==>
   begin
     slots[s].state := S_ISSUED;
+  endrule;
+endruleset;
+
+ruleset s : slot_t do
+  rule "send WR data"
+    slots[s].state = S_ISSUED
+  ==>
+  begin
     dram[slots[s].line] := slots[s].data;
+    landed[slots[s].line] := slots[s].data;
+    slots[s].state := S_SENT;
   endrule;
 endruleset;
 
 ruleset s : slot_t do
   rule "free entry"
-    slots[s].state = S_ISSUED &
+    slots[s].state = S_SENT &
     (!FWD_COUNT_RULE | slots[s].fwd = 0) &
     (!RMW_HOLD_RULE | slots[s].rmw != RMW_OUT)
   ==>
@@ -523,41 +589,105 @@ ruleset s : slot_t do
   endrule;
 endruleset;
 
-rule "read return"
-  ret_count > 0
-==>
+procedure end_iso();
 begin
-  alias r : ret[0] do
-    if r.src = SRC_HOST then
-      if tags[r.tag].state != T_DRAM_OUT then
-        error "read data for a tag that has no read outstanding";
-      endif;
-      tags[r.tag].state := T_DATA;
-      tags[r.tag].data := r.data;
-      tags[r.tag].data_line := r.line;
-    else
-      alias e : slots[r.slot] do
-        if e.state = S_FREE then
-          error "RMW data for a free slot";
-        endif;
-        if e.rmw != RMW_OUT then
-          error "RMW data for a slot with no RMW read outstanding";
-        endif;
-        assert e.line = r.line "RMW data landed in a slot reused by another line";
-        if e.state = S_OPEN & !strb_full(e.strb) then
-          for b : byte_t do
-            if !e.strb[b] then
-              e.data[b] := r.data[b];
-            endif;
-          end;
-          e.filled := true;
-        endif;
-        e.rmw := RMW_NONE;
-      endalias;
+  for t : tag_t do
+    if tags[t].state = T_ISO_WAIT then
+      tags[t].state := T_DRAM;
     endif;
-  endalias;
-  pop_ret();
+  end;
+  for s : slot_t do
+    if slots[s].state != S_FREE & slots[s].rmw = RMW_ISO_WAIT then
+      slots[s].rmw := RMW_NEED;
+    endif;
+  end;
+  free_iso();
 end;
+
+function fault_allowed() : boolean;
+begin
+  if ret[0].line != FAULT_LINE then
+    return false;
+  elsif ret[0].src = SRC_HOST then
+    return true;
+  elsif ret[0].src = SRC_RMW then
+    return slots[ret[0].slot].state = S_OPEN & !strb_full(slots[ret[0].slot].strb);
+  else
+    return false;
+  endif;
+end;
+
+-- A returned host or RMW line of FAULT_LINE may be not clean, and its read
+-- then waits for an isolation of the line. A discarded RMW line is never
+-- faulted. The isolation read takes either verdict. Faults are not counted,
+-- so a read can fail again after every isolation.
+ruleset bad : boolean do
+  rule "read return"
+    ret_count > 0 &
+    (!bad | ret[0].src = SRC_ISO | fault_allowed())
+  ==>
+  begin
+    alias r : ret[0] do
+      if r.src = SRC_HOST then
+        if tags[r.tag].state != T_DRAM_OUT then
+          error "read data for a tag that has no read outstanding";
+        endif;
+        if bad then
+          tags[r.tag].state := T_ISO_WAIT;
+          request_iso(r.line);
+        else
+          tags[r.tag].state := T_DATA;
+          tags[r.tag].data := r.data;
+          tags[r.tag].data_line := r.line;
+        endif;
+      elsif r.src = SRC_RMW then
+        alias e : slots[r.slot] do
+          if e.state = S_FREE then
+            error "RMW data for a free slot";
+          endif;
+          if e.rmw != RMW_OUT then
+            error "RMW data for a slot with no RMW read outstanding";
+          endif;
+          assert e.line = r.line "RMW data landed in a slot reused by another line";
+          if e.state = S_OPEN & !strb_full(e.strb) then
+            if bad then
+              e.rmw := RMW_ISO_WAIT;
+              request_iso(r.line);
+            else
+              for b : byte_t do
+                if !e.strb[b] then
+                  e.data[b] := r.data[b];
+                endif;
+              end;
+              e.filled := true;
+              e.rmw := RMW_NONE;
+            endif;
+          else
+            e.rmw := RMW_NONE;
+          endif;
+        endalias;
+      else
+        if iso.state != ISO_READ_OUT then
+          error "isolation data with no isolation read outstanding";
+        endif;
+        assert iso.line = r.line "isolation data of another line";
+
+        -- Run the pattern test, which leaves the pattern in the line
+        -- until the write-back
+        if bad then
+          iso.saved := r.data;
+          for b : byte_t do
+            dram[iso.line][b] := PATTERN;
+          end;
+          iso.state := ISO_RESTORE;
+        else
+          end_iso();
+        endif;
+      endif;
+    endalias;
+    pop_ret();
+  endrule;
+endruleset;
 
 -- Forward from a complete entry; a read on a partial entry waits here.
 ruleset t : tag_t do
@@ -578,6 +708,30 @@ ruleset t : tag_t do
   endrule;
 endruleset;
 
+-- Isolation
+
+-- The isolation read gets no write-to-read spacing of its own, so only the
+-- wait for the writes issued before the block orders it after their data.
+rule "isolation read"
+  iso.state = ISO_BLOCK & ret_count < RET_DEPTH &
+  (!ISO_WAIT_RULE | !wr_data_pending(iso.line))
+==>
+begin
+  iso.state := ISO_READ_OUT;
+  push_ret(SRC_ISO, iso.line);
+end;
+
+rule "isolation write-back"
+  iso.state = ISO_RESTORE
+==>
+begin
+  for b : byte_t do
+    assert iso.saved[b] >= landed[iso.line][b] "an isolation wrote older data over a newer write";
+  end;
+  dram[iso.line] := iso.saved;
+  end_iso();
+end;
+
 -- ADR drain
 
 rule "ADR rises"
@@ -589,7 +743,7 @@ begin
 end;
 
 rule "ADR done"
-  adr = ADR_DRAIN & aw_next = 0 &
+  adr = ADR_DRAIN & aw_next = 0 & iso.state = ISO_IDLE &
   forall s : slot_t do slots[s].state = S_FREE end
 ==>
 begin
@@ -624,7 +778,7 @@ rule "finished"
   op_count = NUM_OP & adr = ADR_IDLE &
   forall o : op_t do ops[o].state = OP_DONE end &
   forall s : slot_t do slots[s].state = S_FREE end &
-  ret_count = 0
+  ret_count = 0 & iso.state = ISO_IDLE
 ==>
 begin
 end;

@@ -93,6 +93,7 @@ echo "building in $build"
 check_model host_order
 check_counterexample host_order FWD_COUNT_RULE "forward returned the data of another line"
 check_counterexample host_order RMW_HOLD_RULE "RMW data (for a free slot|for a slot with no RMW read|landed in a slot reused)"
+check_counterexample host_order ISO_WAIT_RULE "an isolation wrote older data over a newer write"
 check_model wq_pipe
 check_counterexample wq_pipe BYPASS_RULE "WR data differs from the acknowledged data|forward returned (a word never written|stale data)"
 check_counterexample wq_pipe FWD_COUNT_RULE "forward returned the data of another line"
