@@ -320,6 +320,7 @@ module qz_dmc
   // Subchannels
   for (genvar subch = 0; subch < NUM_SUBCH; subch++) begin : g_subch
     qz_subch #(
+        .NUM_SUBCH(NUM_SUBCH),
         .NUM_RANKS(NUM_RANKS)
     ) u_subch (
         .i_clk             (i_clk),

@@ -3,7 +3,9 @@
 module qz_subch
   import qz_pkg::*;
 #(
-    parameter int NUM_RANKS = 2
+    parameter int NUM_SUBCH = 2,
+    parameter int NUM_RANKS = 2,
+    parameter int HARD_BITS = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -141,6 +143,46 @@ module qz_subch
   logic rh_log_valid;
   log_rec_t rh_log;
 
+  // Tracker, recovery and scrub requests
+  aux_row_t rh_row;
+  logic rh_row_take;
+  logic [NUM_BANK_IDX-1:0] rh_act_block;
+  logic rh_mitig_only;
+  logic rh_ready;
+  logic rh_mitigation;
+  logic rh_sweep;
+  aux_row_t scrub_row;
+  logic scrub_row_take;
+  aux_col_t scrub_col;
+  logic scrub_col_take;
+  logic scrub_pass;
+  aux_row_t rec_row;
+  logic rec_row_take;
+  aux_col_t rec_col;
+  logic rec_col_take;
+  line_bcast_t rec_hold;
+
+  // Isolation requests and broadcasts
+  logic host_iso_valid;
+  logic host_iso_ready;
+  iso_req_t host_iso;
+  logic rmw_iso_valid;
+  logic rmw_iso_ready;
+  iso_req_t rmw_iso;
+  logic scrub_iso_valid;
+  logic scrub_iso_ready;
+  iso_req_t scrub_iso;
+  line_bcast_t blk;
+  line_bcast_t iso_done;
+  logic iso_busy;
+  subch_events_t rec_events;
+
+  // Recovery data path
+  logic rec_wr_data_valid;
+  rec_wr_data_t rec_wr_data;
+  hard_bit_t [HARD_BITS-1:0] hard_bits;
+  line_raw_t raw_line;
+
   // Read queue
   qz_rq u_rq (
       .i_clk            (i_clk),
@@ -182,15 +224,13 @@ module qz_subch
       .i_dec_line       (dec_line),
       .o_ret_valid      (o_ret_valid),
       .o_ret            (o_ret),
-      .i_iso_busy       (1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_iso_req_valid  (),
-      .i_iso_req_ready  (1'b0),
-      .o_iso_req        (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .i_iso_done       ('0),
-      .i_blk            ('0),
-      .i_drain          (1'b0)
+      .i_iso_busy       (iso_busy),
+      .o_iso_req_valid  (host_iso_valid),
+      .i_iso_req_ready  (host_iso_ready),
+      .o_iso_req        (host_iso),
+      .i_iso_done       (iso_done),
+      .i_blk            (blk),
+      .i_drain          (i_drain)
   );
 
   // Write queue
@@ -238,17 +278,14 @@ module qz_subch
       .o_hit_any        (wq_hit_any),
       .o_hit_multi      (wq_hit_multi),
       .o_empty          (wq_empty),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_iso_req_valid  (),
-      .i_iso_req_ready  (1'b0),
-      .o_iso_req        (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .i_iso_done       ('0),
-      .i_blk            ('0)
+      .o_iso_req_valid  (rmw_iso_valid),
+      .i_iso_req_ready  (rmw_iso_ready),
+      .o_iso_req        (rmw_iso),
+      .i_iso_done       (iso_done),
+      .i_blk            (blk)
   );
 
-  // Scheduler with bank timing and refresh
-  // The takes and the power outputs stay open until their units are connected
+  // Scheduler with bank timing, refresh and power control
   /* verilator lint_off PINCONNECTEMPTY */
   qz_sched #(
       .NUM_RANKS(NUM_RANKS)
@@ -259,7 +296,7 @@ module qz_subch
       .i_cfg            (i_sched_cfg),
       .i_enable         (i_enable),
       .i_start_mode     (i_start_mode),
-      .i_awake_ranks    ('0),
+      .i_awake_ranks    (i_awake_ranks),
       .i_phy_init_done  (init_done),
       .o_running        (o_running),
       .i_rd_col_cand    (rd_col_cand),
@@ -289,27 +326,27 @@ module qz_subch
       .o_can_wr         (can_wr),
       .o_row_bcast_valid(row_bcast_valid),
       .o_row_bcast      (row_bcast),
-      .i_rh_row         ('0),
-      .o_rh_row_take    (),
-      .i_rh_act_block   ('0),
-      .i_rh_mitig_only  (1'b0),
-      .i_rh_ready       (1'b1),
-      .i_rec_row        ('0),
-      .o_rec_row_take   (),
-      .i_rec_col        ('0),
-      .o_rec_col_take   (),
-      .i_rec_hold       ('0),
-      .i_blk            ('0),
-      .i_scrub_row      ('0),
-      .o_scrub_row_take (),
-      .i_scrub_col      ('0),
-      .o_scrub_col_take (),
-      .i_drain          (1'b0),
-      .i_drain_idle     (1'b0),
-      .i_pd_idle        ('0),
+      .i_rh_row         (rh_row),
+      .o_rh_row_take    (rh_row_take),
+      .i_rh_act_block   (rh_act_block),
+      .i_rh_mitig_only  (rh_mitig_only),
+      .i_rh_ready       (rh_ready),
+      .i_rec_row        (rec_row),
+      .o_rec_row_take   (rec_row_take),
+      .i_rec_col        (rec_col),
+      .o_rec_col_take   (rec_col_take),
+      .i_rec_hold       (rec_hold),
+      .i_blk            (blk),
+      .i_scrub_row      (scrub_row),
+      .o_scrub_row_take (scrub_row_take),
+      .i_scrub_col      (scrub_col),
+      .o_scrub_col_take (scrub_col_take),
+      .i_drain          (i_drain),
+      .i_drain_idle     (i_drain_idle),
+      .i_pd_idle        (i_pd_idle),
       .i_phy_idle       (phy_idle),
-      .o_power_state    (),
-      .o_sr_done        (),
+      .o_power_state    (o_power_state),
+      .o_sr_done        (o_sr_done),
       .i_rd_credit_ok   (rd_credit_ok),
       .o_row_issue      (row_issue),
       .o_col_issue      (col_issue)
@@ -318,7 +355,8 @@ module qz_subch
 
   // PHY interface with ECC
   qz_phy_if #(
-      .NUM_RANKS(NUM_RANKS)
+      .NUM_RANKS(NUM_RANKS),
+      .HARD_BITS(HARD_BITS)
   ) u_phy_if (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -331,15 +369,13 @@ module qz_subch
       .i_col_issue        (col_issue),
       .i_wr_data_valid    (wr_data_valid),
       .i_wr_data          (wr_data),
-      .i_rec_wr_data_valid(1'b0),
-      .i_rec_wr_data      ('0),
-      .i_hard_bits        ('0),
+      .i_rec_wr_data_valid(rec_wr_data_valid),
+      .i_rec_wr_data      (rec_wr_data),
+      .i_hard_bits        (hard_bits),
       .o_rd_credit_ok     (rd_credit_ok),
       .o_dec_valid        (dec_valid),
       .o_dec_line         (dec_line),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_raw_line         (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .o_raw_line         (raw_line),
       .o_log_valid        (o_log_valid[0]),
       .o_log_rec          (o_log_rec[0]),
       .o_phy_row_valid    (o_phy_row_valid),
@@ -361,6 +397,97 @@ module qz_subch
       .i_phy_rddata       (i_phy_rddata)
   );
 
+  // Patrol scrub
+  qz_scrub #(
+      .NUM_SUBCH(NUM_SUBCH),
+      .NUM_RANKS(NUM_RANKS)
+  ) u_scrub (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_enable        (i_enable),
+      .i_drain         (i_drain),
+      .i_scrub_interval(i_scrub_interval),
+      .i_capacity_mib  (i_capacity_mib),
+      .i_starve_cap    (i_sched_cfg.starve_cap),
+      .i_bank_state    (bank_state),
+      .i_bank_has_hit  (bank_has_hit),
+      .o_scrub_row     (scrub_row),
+      .i_scrub_row_take(scrub_row_take),
+      .o_scrub_col     (scrub_col),
+      .i_scrub_col_take(scrub_col_take),
+      .i_dec_valid     (dec_valid),
+      .i_dec_line      (dec_line),
+      .o_iso_req_valid (scrub_iso_valid),
+      .i_iso_req_ready (scrub_iso_ready),
+      .o_iso_req       (scrub_iso),
+      .i_blk           (blk),
+      .o_pass          (scrub_pass)
+  );
+
+  // Recovery engine
+  qz_recovery #(
+      .NUM_RANKS(NUM_RANKS),
+      .HARD_BITS(HARD_BITS)
+  ) u_recovery (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_timing         (i_timing),
+      .i_dev_mark       (i_dev_mark),
+      .i_drain          (i_drain),
+      .i_bank_state     (bank_state),
+      .i_rmw_req_valid  (rmw_iso_valid),
+      .i_rmw_req        (rmw_iso),
+      .o_rmw_req_ready  (rmw_iso_ready),
+      .i_host_req_valid (host_iso_valid),
+      .i_host_req       (host_iso),
+      .o_host_req_ready (host_iso_ready),
+      .i_scrub_req_valid(scrub_iso_valid),
+      .i_scrub_req      (scrub_iso),
+      .o_scrub_req_ready(scrub_iso_ready),
+      .o_rec_row        (rec_row),
+      .i_rec_row_take   (rec_row_take),
+      .o_rec_col        (rec_col),
+      .i_rec_col_take   (rec_col_take),
+      .o_rec_hold       (rec_hold),
+      .o_wr_data_valid  (rec_wr_data_valid),
+      .o_wr_data        (rec_wr_data),
+      .i_dec_valid      (dec_valid),
+      .i_dec_line       (dec_line),
+      .i_raw_line       (raw_line),
+      .o_hard_bits      (hard_bits),
+      .o_blk            (blk),
+      .o_iso_done       (iso_done),
+      .o_iso_busy       (iso_busy),
+      .o_idle           (o_rec_idle),
+      .o_mark_set       (o_mark_set),
+      .o_log_valid      (rec_log_valid),
+      .o_log_rec        (rec_log),
+      .o_events         (rec_events)
+  );
+
+  // Row-hammer tracker
+  qz_rh #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_rh (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_rh_cfg         (i_rh_cfg),
+      .i_row_bcast_valid(row_bcast_valid),
+      .i_row_bcast      (row_bcast),
+      .i_bank_state     (bank_state),
+      .o_rh_row         (rh_row),
+      .i_rh_row_take    (rh_row_take),
+      .o_act_block      (rh_act_block),
+      .o_mitig_only     (rh_mitig_only),
+      .o_ready          (rh_ready),
+      .o_idle           (o_rh_idle),
+      .o_sweep_active   (o_rh_sweep),
+      .o_log_valid      (rh_log_valid),
+      .o_log_rec        (rh_log),
+      .o_mitigation     (rh_mitigation),
+      .o_sweep          (rh_sweep)
+  );
+
   // Records of the recovery engine, the scrubber and the tracker
   qz_log_merge u_log_merge (
       .i_clk        (i_clk),
@@ -376,41 +503,19 @@ module qz_subch
       .o_lost       (o_log_lost)
   );
 
-  // Recovery engine, not yet connected
-  assign rec_log_valid = 1'b0;
-  assign rec_log = '0;
-  assign o_rec_idle = 1'b1;
-  assign o_isolating = 1'b0;
-  assign o_mark_set = '0;
+  assign o_isolating = iso_busy;
 
-  // Patrol scrub, not yet connected
+  // The scrubber has no records of its own
   assign scrub_log_valid = 1'b0;
   assign scrub_log = '0;
 
-  // Row-hammer tracker, not yet connected
-  assign rh_log_valid = 1'b0;
-  assign rh_log = '0;
-  assign o_rh_idle = 1'b1;
-  assign o_rh_sweep = 1'b0;
-
-  // Power control and drain, not yet connected
-  assign o_power_state = '0;
-  assign o_sr_done = 1'b0;
-  assign o_events = '0;
-
-  // Settings of the units above, not yet connected
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_settings;
-  assign unused_settings = ^{
-          i_awake_ranks,
-          i_rh_cfg,
-          i_pd_idle,
-          i_scrub_interval,
-          i_capacity_mib,
-          i_drain,
-          i_drain_idle
-      };
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Events for the counter registers
+  always_comb begin
+    o_events = rec_events;
+    o_events.scrub_pass = scrub_pass;
+    o_events.rh_mitigation = rh_mitigation;
+    o_events.rh_sweep = rh_sweep;
+  end
 
   assign o_wq_empty = wq_empty;
   assign o_phy_wr_idle = phy_idle;
