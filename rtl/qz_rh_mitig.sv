@@ -142,9 +142,10 @@ module qz_rh_mitig
   endfunction
 
   // Neighbor refresh of the oldest trigger
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     MIT_IDLE,
     MIT_MAP,
+    MIT_NEAR,
     MIT_LIST,
     MIT_RUN
   } mit_state_e;
@@ -168,39 +169,45 @@ module qz_rh_mitig
   logic [ROW_W-1:0] mit_neighbor_row;
   aux_row_t mit_req;
 
-  // Address of physical row P + offset, or none
-  logic signed [ROW_W+1:0] neighbor_phys;
-  logic neighbor_in_range;
+  // Physical rows P - 2, P - 1, P + 1 and P + 2, and whether they exist
+  logic [NEIGHBORS-1:0][ROW_W-1:0] near_phys_r;
+  logic [NEIGHBORS-1:0] near_in_range_r;
+  logic [ROW_W-1:0] neighbor_phys;
   logic named_physical;
   logic named_logical;
   logic [ROW_W-1:0] named_row;
 
-  always_comb begin
-    case (mit_step_r)
-      2'd0: neighbor_phys = $signed({2'b00, mit_phys_r}) - 18'sd2;
-      2'd1: neighbor_phys = $signed({2'b00, mit_phys_r}) - 18'sd1;
-      2'd2: neighbor_phys = $signed({2'b00, mit_phys_r}) + 18'sd1;
-      default: neighbor_phys = $signed({2'b00, mit_phys_r}) + 18'sd2;
-    endcase
-    neighbor_in_range = (neighbor_phys >= 0) && (neighbor_phys < 18'sd65536);
+  always_ff @(posedge i_clk) begin
+    if (mit_state_r == MIT_NEAR) begin
+      near_phys_r[0] <= mit_phys_r - ROW_W'(2);
+      near_phys_r[1] <= mit_phys_r - ROW_W'(1);
+      near_phys_r[2] <= mit_phys_r + ROW_W'(1);
+      near_phys_r[3] <= mit_phys_r + ROW_W'(2);
+      near_in_range_r[0] <= (mit_phys_r >= ROW_W'(2));
+      near_in_range_r[1] <= (mit_phys_r >= ROW_W'(1));
+      near_in_range_r[2] <= (mit_phys_r <= ROW_W'(65534));
+      near_in_range_r[3] <= (mit_phys_r <= ROW_W'(65533));
+    end
   end
+
+  assign neighbor_phys = near_phys_r[mit_step_r];
 
   always_comb begin
     named_physical = 1'b0;
     named_logical = 1'b0;
-    named_row = neighbor_phys[ROW_W-1:0];
+    named_row = neighbor_phys;
     for (int i = RH_REMAP_ENTRIES - 1; i >= 0; i--) begin
-      if (i_remap[i].valid && i_remap[i].logical == neighbor_phys[ROW_W-1:0]) begin
+      if (i_remap[i].valid && i_remap[i].logical == neighbor_phys) begin
         named_logical = 1'b1;
       end
     end
     for (int i = RH_REMAP_ENTRIES - 1; i >= 0; i--) begin
-      if (i_remap[i].valid && i_remap[i].physical == neighbor_phys[ROW_W-1:0]) begin
+      if (i_remap[i].valid && i_remap[i].physical == neighbor_phys) begin
         named_physical = 1'b1;
         named_row = i_remap[i].logical;
       end
     end
-    mit_neighbor_valid = neighbor_in_range && (named_physical || !named_logical);
+    mit_neighbor_valid = near_in_range_r[mit_step_r] && (named_physical || !named_logical);
     mit_neighbor_row   = named_row;
   end
 
@@ -232,6 +239,9 @@ module qz_rh_mitig
         mit_phys_nxt  = to_physical(head.row);
         mit_step_nxt  = '0;
         mit_left_nxt  = '0;
+        mit_state_nxt = MIT_NEAR;
+      end
+      MIT_NEAR: begin
         mit_state_nxt = MIT_LIST;
       end
       MIT_LIST: begin
@@ -315,6 +325,7 @@ module qz_rh_mitig
   logic [NUM_BANK_IDX-1:0] evict_bit;
   logic [NUM_BANK_IDX-1:0] convert_bit;
   logic [NUM_BANK_IDX-1:0] running_bit;
+  logic sweep_running;
   sweep_req_t sweep_head;
 
   typedef enum logic [2:0] {
@@ -338,15 +349,51 @@ module qz_rh_mitig
   logic sweep_bank_open;
   aux_row_t sweep_req;
 
+  // Register the sweep requests of a verdict, to keep the table's eviction
+  // choice and the sweep list in separate cycles
+  logic evict_valid_r;
+  logic convert_valid_r;
+  logic [RANK_SEL_W-1:0] request_rank_r;
+  logic [BANK_SEL_W-1:0] evict_bank_r;
+  logic [ROW_W-1:0] evict_row_r;
+  logic [BANK_SEL_W-1:0] convert_bank_r;
+  logic [ROW_W-1:0] convert_row_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evict_valid_r   <= 1'b0;
+      convert_valid_r <= 1'b0;
+    end else begin
+      evict_valid_r   <= i_evict_valid;
+      convert_valid_r <= i_trigger_valid && queue_full;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    request_rank_r <= i_trigger_rank;
+    evict_bank_r   <= i_evict_bank;
+    evict_row_r    <= i_evict_row;
+    convert_bank_r <= i_trigger_bank;
+    convert_row_r  <= i_trigger_row;
+  end
+
   assign sweep_head = sweep_fifo_r[sweep_head_r];
-  assign evict_bit = bank_bit(i_trigger_rank, i_evict_bank);
-  assign convert_bit = bank_bit(i_trigger_rank, i_trigger_bank);
-  assign running_bit = (sweep_state_r != SW_IDLE) ? bank_bit(sweep_rank_r, sweep_bank_r) : '0;
+  assign evict_bit = bank_bit(request_rank_r, evict_bank_r);
+  assign convert_bit = bank_bit(request_rank_r, convert_bank_r);
+  assign sweep_running = (sweep_state_r != SW_IDLE);
+  assign running_bit = sweep_running ? bank_bit(sweep_rank_r, sweep_bank_r) : '0;
 
   // A bank already pending, or being swept, needs no second sweep
-  assign evict_push = i_evict_valid && ((evict_bit & (sweep_pending_r | running_bit)) == '0);
-  assign convert_push = i_trigger_valid && queue_full &&
-      ((convert_bit & (sweep_pending_r | running_bit | (evict_push ? evict_bit : '0))) == '0);
+  logic evict_known;
+  logic convert_known;
+
+  assign evict_known = sweep_pending_r[{request_rank_r, evict_bank_r}] ||
+      (sweep_running && sweep_rank_r == request_rank_r && sweep_bank_r == evict_bank_r);
+  assign convert_known = sweep_pending_r[{request_rank_r, convert_bank_r}] ||
+      (sweep_running && sweep_rank_r == request_rank_r && sweep_bank_r == convert_bank_r) ||
+      (evict_valid_r && evict_bank_r == convert_bank_r);
+  assign evict_push = evict_valid_r && !evict_known;
+  assign convert_push = convert_valid_r && !convert_known;
 
   always_comb begin
     sweep_pending_nxt = sweep_pending_r;
@@ -371,19 +418,31 @@ module qz_rh_mitig
     end
   end
 
+  // Write the list at the tail and the place after it, so the write
+  // enables do not wait for the tail sum
+  logic [SWEEP_IDX_W-1:0] sweep_next;
+
+  assign sweep_next = sweep_tail_r + 1'b1;
+
   always_ff @(posedge i_clk) begin
     if (evict_push) begin
       sweep_fifo_r[sweep_tail_r] <= '{
-          rank: i_trigger_rank,
-          bank: i_evict_bank,
-          row: i_evict_row
+          rank: request_rank_r,
+          bank: evict_bank_r,
+          row: evict_row_r
+      };
+    end else if (convert_push) begin
+      sweep_fifo_r[sweep_tail_r] <= '{
+          rank: request_rank_r,
+          bank: convert_bank_r,
+          row: convert_row_r
       };
     end
-    if (convert_push) begin
-      sweep_fifo_r[sweep_tail_r+SWEEP_IDX_W'(evict_push)] <= '{
-          rank: i_trigger_rank,
-          bank: i_trigger_bank,
-          row: i_trigger_row
+    if (evict_push && convert_push) begin
+      sweep_fifo_r[sweep_next] <= '{
+          rank: request_rank_r,
+          bank: convert_bank_r,
+          row: convert_row_r
       };
     end
   end
@@ -528,8 +587,9 @@ module qz_rh_mitig
   assign o_act_block = i_pending | queue_banks | o_sweep_banks;
   assign o_mitig_only = (used_places > (TRIGGER_CNT_W + 1)'(QUEUE_DEPTH - MIN_FREE));
   assign o_idle = (count_r == '0) && (i_pending_count == '0) && (sweep_state_r == SW_IDLE) &&
-      (sweep_count_r == '0);
-  assign o_sweep_active = (sweep_state_r != SW_IDLE) || (sweep_count_r != '0);
+      (sweep_count_r == '0) && !evict_valid_r && !convert_valid_r;
+  assign o_sweep_active = (sweep_state_r != SW_IDLE) || (sweep_count_r != '0) || evict_valid_r ||
+      convert_valid_r;
 
   // Sweep record and event pulses
   always_ff @(posedge i_clk) begin
@@ -562,10 +622,10 @@ module qz_rh_mitig
 
   a_trigger_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_trigger_valid |-> push || ((convert_bit & (sweep_pending_nxt | running_bit)) != '0))
+      convert_valid_r |-> ((convert_bit & (sweep_pending_nxt | running_bit)) != '0))
   else
     $error(
-        "trigger of rank %0d bank %0d row %0d lost", i_trigger_rank, i_trigger_bank, i_trigger_row
+        "trigger of rank %0d bank %0d row %0d lost", request_rank_r, convert_bank_r, convert_row_r
     );
 
   a_sweep_fifo_room :

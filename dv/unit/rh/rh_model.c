@@ -88,6 +88,10 @@ static int queue_count;
 static uint32_t sweep_pending[MAX_RANKS];
 static log_t sweep_list[MAX_RANKS * BANKS];
 static int sweep_list_count;
+
+/* Sweep requests of a verdict take effect in the next cycle */
+static log_t staged[2];
+static int staged_count;
 static int sweep_running;
 static int sweep_rank;
 static int sweep_bank;
@@ -187,6 +191,7 @@ void rhm_init(int ranks, int threshold_value, int window_value, long long first_
   memset(victims, 0, sizeof victims);
   queue_count = 0;
   sweep_list_count = 0;
+  staged_count = 0;
   sweep_running = 0;
   sweep_clearing = 0;
   log_head = 0;
@@ -225,6 +230,13 @@ static void push_log(int rank, int bank, int row) {
   log_tail++;
 }
 
+static void stage_sweep(int rank, int bank, int row) {
+  staged[staged_count].rank = rank;
+  staged[staged_count].bank = bank;
+  staged[staged_count].row = row;
+  staged_count++;
+}
+
 static void request_sweep(int rank, int bank, int row) {
   if (sweep_running && sweep_rank == rank && sweep_bank == bank) {
     return;
@@ -244,7 +256,7 @@ static void enqueue(int rank, int bank, int row) {
   stat_triggers++;
   if (queue_count == QUEUE_DEPTH) {
     stat_converted++;
-    request_sweep(rank, bank, row);
+    stage_sweep(rank, bank, row);
     return;
   }
   t = &queue[queue_count++];
@@ -280,7 +292,7 @@ void rhm_act(int rank, int bank, int row, long long cycle) {
 }
 
 /* Verdict of the ACT issued four cycles before; returns its estimate or -1 */
-int rhm_verdict(long long cycle, int *trigger) {
+static int judge(long long cycle, int *trigger) {
   act_t *a = &pending[(cycle - 4) % PENDING_SLOTS];
   int epoch;
   uint32_t sums[HASHES];
@@ -348,7 +360,7 @@ int rhm_verdict(long long cycle, int *trigger) {
         }
       }
       stat_evictions++;
-      request_sweep(a->rank, table[a->rank][slot].bank, table[a->rank][slot].row);
+      stage_sweep(a->rank, table[a->rank][slot].bank, table[a->rank][slot].row);
     }
     table[a->rank][slot].valid = 1;
     table[a->rank][slot].bank = a->bank;
@@ -359,6 +371,20 @@ int rhm_verdict(long long cycle, int *trigger) {
     enqueue(a->rank, a->bank, a->row);
   }
   return (int)estimate;
+}
+
+/* One cycle: the verdict, then the sweep requests of the last cycle's verdict */
+int rhm_verdict(long long cycle, int *trigger) {
+  log_t earlier[2];
+  int earlier_count = staged_count;
+  int estimate;
+  memcpy(earlier, staged, sizeof earlier);
+  staged_count = 0;
+  estimate = judge(cycle, trigger);
+  for (int k = 0; k < earlier_count; k++) {
+    request_sweep(earlier[k].rank, earlier[k].bank, earlier[k].row);
+  }
+  return estimate;
 }
 
 int rhm_queue_count(void) { return queue_count; }
@@ -393,7 +419,7 @@ int rhm_idle(long long cycle) {
       return 0;
     }
   }
-  if (queue_count != 0 || sweep_running) {
+  if (queue_count != 0 || sweep_running || staged_count != 0) {
     return 0;
   }
   for (int r = 0; r < num_ranks; r++) {
@@ -405,7 +431,7 @@ int rhm_idle(long long cycle) {
 }
 
 int rhm_sweep_busy(void) {
-  int busy = sweep_running;
+  int busy = sweep_running || staged_count != 0;
   for (int r = 0; r < num_ranks; r++) {
     busy |= sweep_pending[r] != 0;
   }

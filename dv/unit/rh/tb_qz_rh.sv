@@ -748,7 +748,7 @@ module tb_qz_rh;
     if (errors == 0 && known_errors != 0) begin
       known_failed++;
       $display(
-          "test %s KFAIL: %0d victim counts past the threshold, all by tracker ACTs of rows whose own refresh was still waiting (known issue rh_queued_aggressor)",
+          "test %s KFAIL: %0d victim counts past the threshold, all by tracker ACTs of rows whose victims were waiting for a refresh or a sweep (known issue rh_queued_aggressor)",
           test.name, known_errors);
     end else if (errors == 0) begin
       passed++;
