@@ -468,7 +468,9 @@ ACT of the rank is counted, and then clears the bank's table entries in a
 cycle without a lookup of that rank. The bank is held until then.
 
 The window counter starts when reset ends, and an ACT at ``t`` is counted in
-the epoch of ``t + 2``. The free places of the trigger queue count the running
+the epoch of ``t + 2``. The sweep requests of a verdict are registered and
+join the pending list one cycle later, so the eviction choice and the list
+update fall in separate cycles. The free places of the trigger queue count the running
 trigger until its last PRE. The tracker tells its own sweep ACTs from the
 take, so a tracker ACT is never issued without its take.
 
