@@ -382,8 +382,9 @@ void Tb::program_timing() {
   reg_write(reg::kRefi, reg::kRefiReset);
 }
 
-void Tb::enable(bool resume) {
-  reg_write(reg::kCtrl, reg::kCtrlEnable | (resume ? reg::kCtrlResume : 0));
+void Tb::enable(bool resume, uint32_t awake_ranks) {
+  reg_write(reg::kCtrl, reg::kCtrlEnable | (resume ? reg::kCtrlResume : 0) |
+                            ((awake_ranks << 4) & QZ_DMC_CTRL_AWAKE_RANKS_MASK));
   enabled_ = true;
   for (auto& model : ddr) model->start_refresh_clock();
 }

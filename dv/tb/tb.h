@@ -98,7 +98,8 @@ class Tb {
   void reset(int cycles = 8, bool keep_scheduled_reads = false);
   bool start(const StartConfig& config = StartConfig());
   void program_timing();
-  void enable(bool resume);
+  // awake_ranks is CTRL.AWAKE_RANKS, bit 2s + r, for the resume mode
+  void enable(bool resume, uint32_t awake_ranks = 0);
   void disable();
 
   // Registers
