@@ -178,7 +178,7 @@ TB_TEST(ecc_signature_write) {
   tb.check(late > 0, "signature line read from DRAM did not read as poison");
 }
 
-// A single stuck cell gives a corrected line and sets no device mark; a later flip elsewhere is corrected too
+// A single stuck cell is a hard single-bit fault that marks nothing; a later flip elsewhere is corrected too
 TB_TEST(ecc_case_a) {
   if (!tb.start()) return;
   const uint64_t line_a = line_at(tb, 0, 0, 1, 2, 0x400, 3);
@@ -189,18 +189,52 @@ TB_TEST(ecc_case_a) {
   tb.stuck_cell(line_a, 1, 6, 0x04, false);
   read_line(tb, 1, line_a);
   tb.drain();
+  tb.collect_log();
   tb.run(2000);
   tb.flip_stored(line_b, 3, 11, 0x10);
   read_line(tb, 2, line_b);
   read_line(tb, 3, line_a);
   tb.drain();
+  tb.collect_log();
   tb.run(2000);
   read_line(tb, 2, line_b);
   read_line(tb, 3, line_a);
   tb.drain();
+  tb.collect_log();
   const uint32_t marks = tb.reg_read(tb::reg::kDevMark);
   tb.check(marks == 0, "DEV_MARK is 0x%08x after a single stuck cell", marks);
   tb.check(tb.axi.poison_seen == 0, "poison returned for correctable lines");
+  const uint32_t status = tb.reg_read(tb::reg::kStatus);
+  tb.check(((status >> tb::reg::kStatusDegradedShift) & 15) == 0, "STATUS 0x%08x shows a degraded rank", status);
+
+  // Each of the three reads of A isolates A and finds the hard bit; B is isolated once
+  const uint32_t iso = tb.reg_read(tb::reg::iso_count(0));
+  tb.progress("ISO_COUNT 0x%08x", iso);
+  tb.check((iso & 0xffff) == 4 && (iso >> 16) == 3,
+           "ISO_COUNT 0x%08x, expected 4 isolations, 3 of them hard single-bit faults", iso);
+  tb.collect_log();
+  const qz::DramAddr dram_a = qz::map_line(tb.build, line_a, false);
+  const qz::DramAddr dram_b = qz::map_line(tb.build, line_b, false);
+  int hard_records = 0;
+  int hard_results = 0;
+  int transient_results = 0;
+  for (const tb::LogRecord& record : tb.log_records) {
+    if (record.type == tb::reg::kLogHardBit) {
+      ++hard_records;
+      tb.check(record.at(dram_a) && record.device == 1 && record.beat == 6 && record.syndrome == tb.ref.ecc().column(10),
+               "hard single-bit record names device %d beat %d syndrome 0x%02x, expected line A, device 1 beat 6 "
+               "syndrome 0x%02x",
+               record.device, record.beat, record.syndrome, tb.ref.ecc().column(10));
+    }
+    if (record.type == tb::reg::kLogIsoResult && record.result == tb::reg::kIsoHardBit && record.at(dram_a))
+      ++hard_results;
+    if (record.type == tb::reg::kLogIsoResult && record.result == tb::reg::kIsoTransient && record.at(dram_b))
+      ++transient_results;
+    tb.check(record.type != tb::reg::kLogDeviceMarked, "device-marked record after a single stuck cell");
+  }
+  tb.check(hard_records > 0 || tb.log_lost() > 0, "no hard single-bit fault record");
+  tb.check(hard_results > 0 || tb.log_lost() > 0, "no isolation result 'hard single-bit fault' for line A");
+  tb.check(transient_results > 0 || tb.log_lost() > 0, "no isolation result 'transient' for line B");
 }
 
 // A late RMW read never fills a write-queue slot that now belongs to another line
