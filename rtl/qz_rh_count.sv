@@ -348,6 +348,16 @@ module qz_rh_count
   end
 
 `ifndef SYNTHESIS
+  logic [NUM_RANKS-1:0] pipeline_ranks;
+
+  always_comb begin
+    pipeline_ranks = '0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      pipeline_ranks[r] = (s1_valid_r && s1_rank_r == RANK_SEL_W'(r)) ||
+          (s2_valid_r && s2_rank_r == RANK_SEL_W'(r));
+    end
+  end
+
   a_no_act_in_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_ready |-> !i_act_valid)
   else $error("ACT counted during the start-up clear");
@@ -355,7 +365,14 @@ module qz_rh_count
   a_no_lost_act :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(s1_valid_r && s2_valid_r && s1_rank_r == s2_rank_r))
-  else $error("ACT of rank %0d in the cycle after another, one of them is lost", s1_rank_r);
+  else
+    $error(
+        "ACT of rank %0d in the cycle after another, RAM read and write in one cycle", s1_rank_r
+    );
+
+  a_ram_one_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (clear_write & pipeline_ranks) == '0)
+  else $error("counter clear and an ACT in one RAM cycle");
 
   a_rank_built :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_act_valid |-> 32'(i_act_rank) < NUM_RANKS)
