@@ -26,6 +26,7 @@ typedef struct {
   uint16_t current;
   uint16_t previous;
   uint8_t tag;
+  long long window;
 } counter_t;
 
 typedef struct {
@@ -115,6 +116,7 @@ static long long stat_converted;
 static long long stat_estimate_triggers;
 static long long stat_exact_triggers;
 static long long stat_skipped;
+static long long stat_age[3];
 
 /* Victim counts of the device, by physical row */
 typedef struct {
@@ -200,6 +202,7 @@ void rhm_init(int ranks, int threshold_value, int window_value, long long first_
   stat_triggers = stat_mitigations = stat_sweeps_started = stat_sweeps_done = 0;
   stat_evictions = stat_converted = stat_estimate_triggers = stat_exact_triggers = 0;
   stat_skipped = 0;
+  memset(stat_age, 0, sizeof stat_age);
 }
 
 void rhm_set_remap(int index, int valid, int logical, int physical) {
@@ -313,6 +316,11 @@ static int judge(long long cycle, int *trigger) {
     uint32_t current;
     uint32_t previous;
     read_counter(c, epoch, &current, &previous);
+    if (window != 0 && (c->current != 0 || c->previous != 0)) {
+      long long gap = window_number(a->cycle + 2) - c->window;
+      stat_age[gap == 1 ? 0 : (gap >= 4 && ((epoch - c->tag) & 3) == 0) ? 2 : 1] += gap >= 1;
+    }
+    c->window = window_number(a->cycle + 2);
     if (current < COUNT_MAX) {
       current++;
     }
@@ -664,6 +672,11 @@ int rhm_device_act(int rank, int bank, int row, long long cycle, int tracker, in
 }
 
 void rhm_stats(void) {
+  if (window != 0) {
+    printf("  model: counters read one window old %lld times, older %lld times, four or more windows old "
+           "and read as current %lld times\n",
+           stat_age[0], stat_age[1], stat_age[2]);
+  }
   printf("  model: %lld triggers (%lld estimate, %lld exact), %lld neighbor refreshes, %lld skipped neighbors\n",
          stat_triggers, stat_estimate_triggers, stat_exact_triggers, stat_mitigations, stat_skipped);
   printf("  model: %lld evictions, %lld triggers turned into sweeps, %lld sweeps started, %lld done, "

@@ -793,6 +793,8 @@ module tb_qz_rh;
     drive_idle();
     bank_state = '0;
     $display("row-hammer tracker unit test, seed from the simulator");
+    $display("periodic refresh is not played: the victim check counts the ACTs of the current and");
+    $display("the previous window instead, which a refresh interval of at most RH_WINDOW allows");
 
     // Print the commands of one test in a cycle range, +trace=NAME +trace_from=N +trace_to=N
     trace_test = "";
