@@ -146,6 +146,7 @@ module tb_qz_rh;
     int hot_style;
     int hot_count;
     int idle_gaps;
+    int prime_rows;
   } test_t;
 
   test_t test;
@@ -173,6 +174,8 @@ module tb_qz_rh;
   int hot_bank[HOT_MAX];
   int hot_row[HOT_MAX];
   int hot_total;
+  int prime_acts[HOT_MAX];
+  bit priming;
 
   // Event bookkeeping
   longint mitigations_expected;
@@ -320,6 +323,15 @@ module tb_qz_rh;
         base = rand_range(100, 60000);
         for (int k = 0; k < test.hot_count; k++) begin
           add_hot(k % test.ranks_used, (k / 2) % 4, base + (k / 8) * 2);
+        end
+      end
+      // Runs of adjacent rows in four banks, primed one below the threshold
+      5: begin
+        for (int chain = 0; chain < 4; chain++) begin
+          base = rand_range(1000, 60000);
+          for (int k = 0; k < test.prime_rows; k++) begin
+            add_hot(chain % NUM_RANKS, 5 + chain, base + k);
+          end
         end
       end
       default: begin
@@ -590,6 +602,42 @@ module tb_qz_rh;
     issue(is_act, rank, bank, row, !result[2], 1'b1);
   endtask
 
+  // Bring every hot row to one ACT below the threshold, the middle row of each
+  // run last, and then give the middle rows their last ACTs back to back, so
+  // that the refreshes of four runs cascade at once
+  function automatic bit is_middle(input int k);
+    return (k % test.prime_rows) == test.prime_rows / 2;
+  endfunction
+
+  task automatic prime_host();
+    int pick;
+    int b;
+    pick = -1;
+    for (int k = 0; k < hot_total; k++) begin
+      if (pick < 0 && !is_middle(k) && prime_acts[k] < test.threshold - 1) pick = k;
+    end
+    for (int k = 0; k < hot_total; k++) begin
+      if (pick < 0 && is_middle(k) && prime_acts[k] < test.threshold - 1) pick = k;
+    end
+    for (int k = 0; k < hot_total; k++) begin
+      if (pick < 0 && is_middle(k) && prime_acts[k] < test.threshold) pick = k;
+    end
+    if (pick < 0) begin
+      priming = 1'b0;
+      return;
+    end
+    b = bank_index(hot_rank[pick], hot_bank[pick]);
+    if (bank_open[b]) begin
+      if (!act_block[b] && pre_legal(hot_rank[pick], hot_bank[pick])) begin
+        issue(1'b0, hot_rank[pick], hot_bank[pick], 0, 1'b0, 1'b0);
+      end
+    end else if (!act_block[b] && !mitig_only && act_legal(hot_rank[pick], hot_bank[pick])) begin
+      prime_acts[pick]++;
+      host_acts++;
+      issue(1'b1, hot_rank[pick], hot_bank[pick], hot_row[pick], 1'b1, 1'b0);
+    end
+  endtask
+
   // Host traffic that honors the held banks and the mitigation-only state
   task automatic play_host();
     int rank;
@@ -597,6 +645,10 @@ module tb_qz_rh;
     int row;
     int b;
     int pick;
+    if (priming) begin
+      prime_host();
+      return;
+    end
     if (!chance(test.act_rate)) return;
     if (chance(50)) begin
       // ACT of a hot or a random row
@@ -655,6 +707,8 @@ module tb_qz_rh;
     cfg.window = RH_WINDOW_W'(test.window);
     build_remap();
     build_hot_rows();
+    priming = (test.prime_rows != 0);
+    for (int k = 0; k < HOT_MAX; k++) prime_acts[k] = 0;
     $display(
         "test %s: threshold %0d, window %0d, tRAS %0d, tRP %0d, %0d hot rows, %0d traffic cycles",
         test.name, test.threshold, test.window, test.tras, test.trp, hot_total,
@@ -777,6 +831,7 @@ module tb_qz_rh;
     t.hot_style = hot_style;
     t.hot_count = hot_count;
     t.idle_gaps = 0;
+    t.prime_rows = 0;
     return t;
   endfunction
 
@@ -825,6 +880,10 @@ module tb_qz_rh;
     tests.push_back(t);
     t = make_test("queue_pressure", 16, 0, 20000, 4, 32, 0);
     t.take_rate = 30;
+    tests.push_back(t);
+    t = make_test("cascade", 16, 0, 20000, 5, 0, 0);
+    t.prime_rows = 9;
+    t.take_rate = 90;
     tests.push_back(t);
     t = make_test("random_mix", 24, 3000, 60000, 0, 12, 2);
     t.tras = rand_range(2, 6);
