@@ -117,6 +117,7 @@ static long long stat_estimate_triggers;
 static long long stat_exact_triggers;
 static long long stat_skipped;
 static long long stat_age[3];
+static long long stat_saturated;
 
 /* Victim counts of the device, by physical row */
 typedef struct {
@@ -203,6 +204,7 @@ void rhm_init(int ranks, int threshold_value, int window_value, long long first_
   stat_evictions = stat_converted = stat_estimate_triggers = stat_exact_triggers = 0;
   stat_skipped = 0;
   memset(stat_age, 0, sizeof stat_age);
+  stat_saturated = 0;
 }
 
 void rhm_set_remap(int index, int valid, int logical, int physical) {
@@ -323,6 +325,8 @@ static int judge(long long cycle, int *trigger) {
     c->window = window_number(a->cycle + 2);
     if (current < COUNT_MAX) {
       current++;
+    } else {
+      stat_saturated++;
     }
     c->current = (uint16_t)current;
     c->previous = (uint16_t)previous;
@@ -679,6 +683,9 @@ void rhm_stats(void) {
   }
   printf("  model: %lld triggers (%lld estimate, %lld exact), %lld neighbor refreshes, %lld skipped neighbors\n",
          stat_triggers, stat_estimate_triggers, stat_exact_triggers, stat_mitigations, stat_skipped);
+  if (stat_saturated != 0) {
+    printf("  model: %lld counts at 65,535 stayed there\n", stat_saturated);
+  }
   printf("  model: %lld evictions, %lld triggers turned into sweeps, %lld sweeps started, %lld done, "
          "highest victim count %u\n",
          stat_evictions, stat_converted, stat_sweeps_started, stat_sweeps_done, victim_max);
