@@ -4,10 +4,10 @@ Ordering models
 Two Murphi models check the ordering rules of the host side and the write
 queue before the queue RTL is trusted. They are checked with Rumur. The host
 ordering model (``dv/protocol/host_order.m``) follows requests as messages
-between the front end, the queues and DRAM. The write-queue pipeline model
-(``dv/protocol/wq_pipe.m``) follows the merge pipeline and the write-data RAM
-cycle by cycle. Both stop at the first error and print the trace that leads to
-it.
+between the front end, the queues, the isolation of a line and DRAM. The
+write-queue pipeline model (``dv/protocol/wq_pipe.m``) follows the merge
+pipeline and the write-data RAM cycle by cycle. Both stop at the first error
+and print the trace that leads to it.
 
 Running the models
 ------------------
@@ -37,9 +37,9 @@ enabled rule is reported as a deadlock.
      - Time
      - Result
    * - ``host_order``
-     - 3,327,538
-     - 10,479,879
-     - 43 s
+     - 6,893,817
+     - 23,240,553
+     - 357 s (see below)
      - pass
    * - ``wq_pipe``
      - 228,436
@@ -47,13 +47,17 @@ enabled rule is reported as a deadlock.
      - 88 s
      - pass
    * - each run with one rule removed
-     - under 150,000
-     - under 320,000
-     - 2 s or less
+     - under 230,000
+     - under 510,000
+     - 10 s or less
      - fails as expected
 
 Most of the ``wq_pipe`` time is spent proving its liveness property after the
-states have been explored (about 30 s).
+states have been explored (about 30 s). The ``host_order`` time was measured
+with two threads on a machine whose eight cores carried a load of about 40.
+Before the isolation was added the model had 3,327,538 states and ran in 43 s,
+about 77,000 states per second, which would put the present run at about 90 s
+on a machine without other load.
 
 Host ordering model
 -------------------
@@ -79,11 +83,30 @@ The model contains:
 * The read queue with two tags. A read looks up the newest entry of its line.
   It is answered from a complete entry, waits on a partial one, and goes to
   DRAM when there is none.
-* DRAM, which applies commands in issue order and returns read data in
-  command order.
+* DRAM, which returns read data in command order. A WR issues first and its
+  data reaches DRAM in a later step, and the entry is freed only after that.
+  A host or RMW read of a line is issued only once the data of every earlier
+  WR of the line has been sent, which stands for the write-to-read spacing of
+  the scheduler.
+* Read faults. A host read or an RMW read of line A may return a line that is
+  not clean (an uncorrectable line or a provisional correction). The read
+  then requests an isolation of the line and waits for its end, and a
+  discarded RMW line is never faulted. Faults are not counted, so a read can
+  fail again after every isolation.
+* The isolation of line A. It blocks the line, so no host RD, WR or RMW read
+  of it issues. It waits until the data of every WR of the line issued before
+  the block has been sent, reads the line and keeps what that read returns.
+  A clean isolation read ends the isolation with nothing to write. Otherwise
+  the pattern test leaves a pattern in the line, and the write-back puts the
+  saved line back. The end releases the block and sends every waiting host
+  read to DRAM again and every waiting RMW read back to the queue. Forwards
+  from the write queue continue during the block.
 * An ADR. AW and AR stop, the front end queues what it holds, DRAM-bound host
-  reads are held, every write is drained, and DRAM is then checked. When ADR
-  falls the held reads continue.
+  reads are held, every write is drained with its RMW read, and the running
+  isolation finishes. The drain ends when the front end holds no write, every
+  slot is free and no isolation runs, and DRAM is then checked. When ADR falls
+  the held reads are issued and answered. Reads that waited for an isolation
+  during the drain are held as well.
 
 A message that its receiver does not expect is an error, for example read data
 for a tag with no read outstanding or RMW data for a slot with no RMW read
@@ -96,6 +119,9 @@ outstanding. The model checks that:
   acknowledged write is there;
 * a forward returns the data of its own line, and RMW data lands only in the
   entry that asked for it;
+* an isolation never writes back a line older than the newest write that has
+  reached DRAM, and no read returns the test pattern;
+* isolation data arrives only for the isolation read that is outstanding;
 * a line has at most one unissued entry;
 * no state is stuck before every request has completed.
 
@@ -146,11 +172,27 @@ What the models leave out
 The host ordering model runs with three requests. With four it had explored
 more than 35 million states after five minutes, with millions still queued, so
 it was cut down. A write of both lines is always a full-line write, which took
-the three-request run from 12.6 million states to the figure above.
+the three-request run from 12.6 million states to 3.3 million before the
+isolation was added. The isolation was added at the same size, and was then
+cut down as follows, which took it from 16.8 million states to the figure
+above:
+
+* Only line A faults. One isolation runs at a time, and a request for the line
+  under isolation merges with it, so the isolation request queue is left out.
+  Line B differs from line A only in the persistent window, which the
+  isolation does not look at.
+* A fault is a verdict only. The model has no data error, no retry count, no
+  poison and no mark. Steps 3 to 5 of the isolation are one step that writes
+  the pattern, followed by the write-back, and the isolation result is not
+  modelled. The saved line is written back whatever the verdict.
+* The model checks safety and deadlock but not that a read which fails on
+  every isolation ends, which the specification bounds with poison after the
+  second wait.
+
 Both models leave out:
 
-* ECC, retry, poison, isolation and scrub (the scrub writer of the pipeline is
-  not modelled);
+* ECC data, retry, poison, device marks and scrub (the scrub writer of the
+  pipeline is not modelled). The pipeline model has no isolation;
 * DECERR, bursts longer than one line per request, and the W channel apart
   from AW;
 * the second subchannel and the second rank;
@@ -208,13 +250,30 @@ Each must become a rule of the specification.
 #. A write of several lines is acknowledged when its last line is transferred,
    and a fence is acknowledged when it is the oldest write or fence without a
    B.
+#. An isolation must not issue its read until the data of every WR of its
+   line issued before the block has been sent. The block alone is not enough
+   once the isolation's own commands skip the write-to-read spacing, because
+   the read then returns the line from before the write and the write-back
+   puts it back over an acknowledged write.
+#. A write-queue entry whose RMW read waits for an isolation and whose
+   strobes are then filled by a later write needs no read again. Its WR waits
+   for the block to be released like any other access.
+#. A read that waited for an isolation is issued to DRAM again, and the
+   write queue is not searched again. DRAM then holds at least every write
+   acknowledged before the read was accepted, because such a write had left
+   the write queue before the read found no entry of its line.
+#. The ADR drain ends only when no isolation runs and no RMW read waits for
+   one, because the running isolation must finish and the waiting RMW read
+   is issued again when it ends. Host reads released by the end of an
+   isolation during the drain are held with the other DRAM-bound reads.
 
 Counterexamples
 ---------------
 
 Each rule below was removed in one run to show that it matters. The switches
-(``BYPASS_RULE``, ``FWD_COUNT_RULE`` and ``RMW_HOLD_RULE``) are constants of
-the models and exist only for these runs. They are not options of the design.
+(``BYPASS_RULE``, ``FWD_COUNT_RULE``, ``RMW_HOLD_RULE`` and
+``ISO_WAIT_RULE``) are constants of the models and exist only for these
+runs. They are not options of the design.
 ``run_models.sh`` makes each variant, expects the failure and counts it as
 passed. Each trace is written up as a test case for the top-level and
 write-queue tests.
@@ -251,3 +310,11 @@ write-queue tests.
      - ``host_order``
      - As above, at the message level.
      - ``dv/tests/cases/order_host_rmw_hold.txt``
+   * - Wait for the writes issued before the block
+     - ``host_order``
+     - A WR of the line issues, a host read of the line fails and the block
+       starts before the WR data is sent. The isolation read returns the line
+       from before the write, the write lands, and the write-back puts the old
+       bytes over the acknowledged write.
+     - ``dv/tests/cases/order_iso_wait.txt``, covered by the top-level tests
+       ``iso_write_race`` and ``adr_during_isolation``
