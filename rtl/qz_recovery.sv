@@ -611,10 +611,15 @@ module qz_recovery
   assert property (@(posedge i_clk) disable iff (!i_rst_n) taken |-> !rd_wait_r)
   else $error("command taken while a read of the engine is outstanding");
 
-  a_take_of_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_rec_row_take |-> o_rec_row.valid) and (i_rec_col_take |-> o_rec_col.valid))
-  else $error("take without a request");
+  // Each implication has its own assertion, because Verilator ignores
+  // disable iff on the and of two properties.
+  a_row_take_of_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_row_take |-> o_rec_row.valid)
+  else $error("row take without a request");
+
+  a_col_take_of_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_col_take |-> o_rec_col.valid)
+  else $error("column take without a request");
 
   a_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rec_row.valid && o_rec_col.valid))
@@ -697,12 +702,20 @@ module qz_recovery
   ))
   else $error("scrub isolation request changed before it was taken");
 
-  a_request_sources :
+  a_rmw_request_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (i_rmw_req_valid |-> i_rmw_req.src == ISO_SRC_RMW) and
-                   (i_host_req_valid |-> i_host_req.src == ISO_SRC_HOST) and
-                   (i_scrub_req_valid |-> i_scrub_req.src == ISO_SRC_SCRUB))
-  else $error("isolation request on the port of another source");
+                   i_rmw_req_valid |-> i_rmw_req.src == ISO_SRC_RMW)
+  else $error("RMW port request of another source");
+
+  a_host_request_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_host_req_valid |-> i_host_req.src == ISO_SRC_HOST)
+  else $error("host port request of another source");
+
+  a_scrub_request_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_scrub_req_valid |-> i_scrub_req.src == ISO_SRC_SCRUB)
+  else $error("scrub port request of another source");
 `endif
 
 endmodule
