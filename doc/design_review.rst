@@ -281,7 +281,7 @@ built, the row says so.
      - RH_THRESHOLD of 1 to 3 makes every neighbor refresh trigger more than it
        clears, so mitigation never ends and an ADR drain never finishes.
      - medium
-     - Values 1 to 15 act as 16.
+     - Small values act as a minimum, now 24 with the trigger margin of V7.
      - Tracker unit testbench.
    * - E8
      - Pending sweeps of several banks make the drain far longer than the one
@@ -352,3 +352,15 @@ built, the row says so.
      - low
      - The limit is specified to hold from tREFW after the tracker starts.
      - Specification only. The device model starts its victim counts at enable.
+   * - V7
+     - A row at the threshold waits in the trigger queue while the queued
+       refreshes of its neighbors activate it, or its bank waits for a sweep
+       whose ordered pass activates it before its victims. Its victims then
+       see up to two ACTs past the threshold (tracker unit testbench, threshold
+       16, every seed).
+     - high
+     - The tracker triggers at RH_THRESHOLD minus 8, which covers the four
+       neighbor refreshes and the sweep that can reach a waiting row, and
+       thresholds below 24 act as 24 so the trigger point stays at 16 or more.
+     - Tracker unit testbench (``make test-rh``), every test and seed, with
+       the victim limit checked at RH_THRESHOLD.

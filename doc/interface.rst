@@ -943,13 +943,19 @@ row.
 
 Each rank has a recent-aggressor table of 16 entries, each holding a bank, a
 row and the exact count of that row's own ACTs since its last neighbor
-refresh. For a row in the table the exact count replaces the estimate. An
-ACT of a row not in the table after which its estimate is at least
-``RH_THRESHOLD`` enters the row with count 0 and triggers a neighbor refresh.
-The ACT that brings the exact count to ``RH_THRESHOLD`` resets it to 0 and
-triggers. An ``RH_THRESHOLD`` of 0 turns triggering off, and values 1 to 15
-act as 16, because a neighbor refresh adds four ACTs and a cascade of
-triggers dies out only when a trigger removes more counts than it adds.
+refresh. For a row in the table the exact count replaces the estimate.
+
+The tracker triggers eight ACTs early, at the trigger point ``RH_THRESHOLD -
+8``. Between its trigger and the refresh of its victims a row can still be
+activated by the queued neighbor refreshes of the four rows around it and by
+one sweep, so the margin keeps every victim at or below ``RH_THRESHOLD``. An
+ACT of a row not in the table after which its estimate is at least the
+trigger point enters the row with count 0 and triggers a neighbor refresh.
+The ACT that brings the exact count to the trigger point resets it to 0 and
+triggers. An ``RH_THRESHOLD`` of 0 turns triggering off, and values 1 to 23
+act as 24, so the trigger point is at least 16. A neighbor refresh adds four
+ACTs, and a cascade of triggers dies out only when a trigger removes more
+counts than it adds.
 
 A neighbor refresh of row ``R`` maps ``R`` through the remap table to its
 physical row ``P`` (an entry whose logical row is ``R``, or ``P = R``). For
@@ -1199,7 +1205,8 @@ The following rules complete the table:
      - ``RH_THRESHOLD``
      - RW, locked
      - 4096
-     - [15:0] activations between neighbor refreshes
+     - [15:0] activations between neighbor refreshes, 0 turns the tracker's
+       triggers off, 1 to 23 act as 24
    * - 0x038
      - ``RH_WINDOW``
      - RW, locked

@@ -30,13 +30,21 @@ module qz_rh
   localparam int RANK_SEL_W = RANK_W;
   localparam int BANK_SEL_W = BG_W + BANK_W;
   localparam int EST_W = RH_THRESHOLD_W + 1;
-  localparam logic [RH_THRESHOLD_W-1:0] THRESHOLD_MIN = RH_THRESHOLD_W'(16);
+  localparam logic [RH_THRESHOLD_W-1:0] THRESHOLD_MIN = RH_THRESHOLD_W'(24);
+  localparam logic [RH_THRESHOLD_W-1:0] TRIGGER_MARGIN = RH_THRESHOLD_W'(8);
 
-  // Thresholds from 1 to 15 act as 16, so a cascade of triggers dies out
+  // Thresholds from 1 to 23 act as 24, so a cascade of triggers dies out
   logic [RH_THRESHOLD_W-1:0] threshold;
 
   assign threshold = (i_rh_cfg.threshold != '0 && i_rh_cfg.threshold < THRESHOLD_MIN) ?
       THRESHOLD_MIN : i_rh_cfg.threshold;
+
+  // Trigger a margin below the threshold. Up to four queued refreshes of its
+  // neighbors and one sweep can activate a row between its trigger and the
+  // refresh of its victims.
+  logic [RH_THRESHOLD_W-1:0] trigger_point;
+
+  assign trigger_point = (threshold == '0) ? '0 : threshold - TRIGGER_MARGIN;
 
   // Count every ACT but the sweep's own
   logic sweep_act;
@@ -99,7 +107,7 @@ module qz_rh
   ) u_table (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_threshold    (threshold),
+      .i_threshold    (trigger_point),
       .i_sweep_banks  (sweep_banks),
       .i_lookup_valid (lookup_valid),
       .i_lookup_rank  (lookup_rank),

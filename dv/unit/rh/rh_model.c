@@ -70,6 +70,7 @@ typedef struct {
 /* Settings */
 static int num_ranks;
 static uint32_t threshold;
+static uint32_t trigger_point;
 static uint32_t window;
 static long long start_cycle;
 static remap_t remap[REMAP_ENTRIES];
@@ -180,9 +181,11 @@ int rhm_to_logical(int physical) { return to_logical(physical); }
 void rhm_init(int ranks, int threshold_value, int window_value, long long first_cycle) {
   num_ranks = ranks;
   threshold = (uint32_t)threshold_value & 0xFFFFu;
-  if (threshold != 0 && threshold < 16) {
-    threshold = 16;
+  if (threshold != 0 && threshold < 24) {
+    threshold = 24;
   }
+  /* Triggers come eight ACTs early, the margin of the specification */
+  trigger_point = threshold != 0 ? threshold - 8 : 0;
   window = (uint32_t)window_value;
   start_cycle = first_cycle;
   memset(remap, 0, sizeof remap);
@@ -353,7 +356,7 @@ static int judge(long long cycle, int *trigger) {
     if (e->count < COUNT_MAX) {
       e->count++;
     }
-    if (threshold != 0 && e->count >= threshold) {
+    if (trigger_point != 0 && e->count >= trigger_point) {
       e->count = 0;
       if (!covered) {
         *trigger = 1;
@@ -361,7 +364,7 @@ static int judge(long long cycle, int *trigger) {
         enqueue(a->rank, a->bank, a->row);
       }
     }
-  } else if (threshold != 0 && estimate >= threshold && !covered) {
+  } else if (trigger_point != 0 && estimate >= trigger_point && !covered) {
     int slot = free_slot;
     if (slot < 0) {
       uint32_t lowest = 0x10000u;
@@ -623,23 +626,14 @@ int rhm_log_waiting(void) { return log_tail - log_head; }
    a refresh interval of at most one window guarantees. Returns the highest
    count it made, and names the pair in the message when it passes the
    threshold. */
-int rhm_device_act(int rank, int bank, int row, long long cycle, int tracker, int *known) {
+int rhm_device_act(int rank, int bank, int row, long long cycle) {
   int aggressor = to_physical(row);
-  int waiting = 0;
   int epoch = (int)window_number(cycle + 2);
   uint32_t worst = 0;
   victim_t *own = &victims[rank][bank][aggressor];
   memset(own, 0, sizeof *own);
   own->epoch = epoch;
 
-  /* A tracker ACT of a row whose own trigger still waits, or in a bank that
-     waits for its sweep, reaches victims that are already at the limit */
-  for (int q = 0; q < queue_count; q++) {
-    waiting |= queue[q].rank == rank && queue[q].bank == bank && queue[q].row == row;
-  }
-  waiting |= (sweep_pending[rank] >> bank) & 1u;
-  waiting |= sweep_running && sweep_rank == rank && sweep_bank == bank;
-  *known = tracker && waiting;
   for (int d = -2; d <= 2; d++) {
     int victim = aggressor + d;
     int slot = d < 0 ? d + 2 : d + 1;

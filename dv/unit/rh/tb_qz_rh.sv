@@ -75,9 +75,7 @@ module tb_qz_rh;
     input int rank,
     input int bank,
     input int row,
-    input longint cycle,
-    input int tracker,
-    output int known
+    input longint cycle
   );
   import "DPI-C" function void rhm_stats();
   import "DPI-C" function longint rhm_stat(input int which);
@@ -151,10 +149,8 @@ module tb_qz_rh;
 
   test_t test;
   int errors;
-  int known_errors;
   int passed;
   int failed;
-  int known_failed;
   longint cycle;
   longint start_cycle;
   longint trace_from;
@@ -375,7 +371,6 @@ module tb_qz_rh;
                        input bit counted, input bit tracker);
     int b;
     int worst;
-    int known;
     b = bank_index(rank, bank);
     if (test.name == trace_test && cycle >= trace_from && cycle <= trace_to) begin
       $display("  trace %0d: %s %s rank %0d bank %0d row %0d", cycle,
@@ -393,11 +388,8 @@ module tb_qz_rh;
       bank_row[b] = row;
       bank_act_at[b] = cycle;
       rank_act_at[rank] = cycle;
-      worst = rhm_device_act(rank, bank, row, cycle, int'(tracker), known);
-      if (worst != 0 && known != 0) begin
-        known_errors++;
-        if (known_errors <= 3) $display("KNOWN cycle %0d: %s", cycle, rhm_message());
-      end else if (worst != 0) begin
+      worst = rhm_device_act(rank, bank, row, cycle);
+      if (worst != 0) begin
         error(rhm_message());
       end
       if (counted) begin
@@ -692,7 +684,6 @@ module tb_qz_rh;
     longint ready_at;
     longint idle_run;
     errors = 0;
-    known_errors = 0;
     mitigations_expected = 0;
     mitigations_seen = 0;
     sweeps_seen = 0;
@@ -799,12 +790,7 @@ module tb_qz_rh;
     $display("  %0d cycles with a held bank, %0d with mitig_only", blocked_cycles,
              mitig_only_cycles);
     rhm_stats();
-    if (errors == 0 && known_errors != 0) begin
-      known_failed++;
-      $display(
-          "test %s KFAIL: %0d victim counts past the threshold, all by tracker ACTs of rows whose victims were waiting for a refresh or a sweep (known issue rh_queued_aggressor)",
-          test.name, known_errors);
-    end else if (errors == 0) begin
+    if (errors == 0) begin
       passed++;
       $display("test %s passed", test.name);
     end else begin
@@ -841,7 +827,6 @@ module tb_qz_rh;
     test_t t;
     passed = 0;
     failed = 0;
-    known_failed = 0;
     cycle = 0;
     cfg = '0;
     rst_n = 1'b0;
@@ -902,7 +887,6 @@ module tb_qz_rh;
       test = tests[k];
       run_test();
     end
-    if (known_failed != 0) $display("%0d known failing", known_failed);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(0);
     $finish;
