@@ -345,6 +345,7 @@ TB_TEST(partial_write_marked_rank) {
   tb.drain();
   if (!watch.wait_mark(0, rank, 20000)) return;
   watch.check_marked(0, rank);
+  const uint64_t poison_before = tb.axi.poison_seen;
 
   // Byte writes, then random narrow strobes, each read back
   for (uint64_t line : lines) tb.axi.write_bytes(2, line * 64 + tb.rng() % 48, tb::random_bytes(tb.rng, 1 + tb.rng() % 16));
@@ -361,7 +362,7 @@ TB_TEST(partial_write_marked_rank) {
   settle(tb);
   for (uint64_t line : lines) read_line(tb, 5, line);
   tb.drain();
-  tb.check(tb.axi.poison_seen == 0, "poison returned from the marked rank");
+  tb.check(tb.axi.poison_seen == poison_before, "poison returned from the marked rank");
 }
 
 // A second failing line and reads of both lines during one isolation all finish
