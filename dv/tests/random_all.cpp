@@ -38,8 +38,9 @@ class RandomAll {
   const uint64_t cycles_;
   tb::StartConfig config_;
   std::vector<uint64_t> hot_lines_;
-  int hot_row_ = 0;
+  int hot_row_ = 16;
   std::set<uint64_t> touched_;
+  std::set<uint64_t> touched_since_reset_;
   std::set<uint64_t> flipped_;
 
   // Faults stay in one device per rank, so a mark always covers them
@@ -57,7 +58,8 @@ int RandomAll::rank_index(uint64_t line) const {
 }
 
 // Two bank groups, two banks and two rows per rank, so fewer than 16 rows of a
-// rank reach the tracker threshold and no bank sweep is started
+// rank reach the tracker threshold and no bank sweep is started. The rows lie
+// past the reach of the scrub walk.
 bool RandomAll::hot(uint64_t line) const {
   const qz::DramAddr dram = qz::map_line(tb_.build, line, false);
   return dram.bg < 2 && dram.bank < 2 && dram.row >= hot_row_ && dram.row < hot_row_ + 2;
@@ -76,6 +78,10 @@ void RandomAll::pick_hot_lines() {
 uint64_t RandomAll::hot_line() { return hot_lines_[tb_.rng() % hot_lines_.size()]; }
 
 bool RandomAll::start() {
+  // Persistent window over half of the hot lines of the first hot row
+  const uint32_t row_pages = tb_.build.num_subch == 2 ? 128 : 32;
+  config_.persist_base = static_cast<uint32_t>(hot_row_) * row_pages + row_pages / 4;
+  config_.persist_limit = config_.persist_base + row_pages / 2;
   if (!tb_.start(config_)) return false;
   tb_.progress("started: scrub every %u cycles, PD_IDLE %u, RH_THRESHOLD %u", config_.scrub_interval, config_.pd_idle,
                config_.rh_threshold);
@@ -129,11 +135,15 @@ void RandomAll::issue() {
   } else if (kind < 62) {
     tb_.axi.write_line(id, line, tb::random_line(tb_.rng));
     touched_.insert(line);
+    touched_since_reset_.insert(line);
   } else if (kind < 95) {
     const BurstShape shape = shape_in(line);
     random_write(tb_, id, shape, 70);
-    touched_.insert(line);
-    if (hot(line + 1)) touched_.insert(line + 1);
+    for (uint64_t touched : {line, line + 1})
+      if (touched == line || hot(touched)) {
+        touched_.insert(touched);
+        touched_since_reset_.insert(touched);
+      }
   } else {
     tb_.axi.fence(id);
   }
@@ -190,12 +200,15 @@ void RandomAll::reset_mid_traffic() {
       tb_.reset(8, true);
       watch_.after_reset();
       ++resets_;
-      start();
 
       // The tracker starts from empty tables while the DRAM keeps its victim
-      // counts, so move the traffic to fresh rows
+      // counts, so move the traffic to fresh rows. Scrub stays off, because
+      // its walk would start again on the rows it already activated.
       hot_row_ += 8;
       pick_hot_lines();
+      touched_since_reset_.clear();
+      config_.scrub_interval = 0;
+      start();
       return;
     }
     tb_.run(50);
@@ -203,19 +216,18 @@ void RandomAll::reset_mid_traffic() {
   tb_.progress("reset skipped, an isolation ran at every try");
 }
 
+// Lines written before a reset are checked in DRAM only, because reading
+// them would add ACTs to rows whose tracker counts the reset cleared
 void RandomAll::read_back(const char* what) {
-  for (uint64_t line : touched_) read_line(tb_, static_cast<int>(line % 16), line);
+  for (uint64_t line : touched_since_reset_) read_line(tb_, static_cast<int>(line % 16), line);
   tb_.drain(200000);
-  tb_.progress("%s: %zu lines read back", what, touched_.size());
+  tb_.progress("%s: %zu lines read back", what, touched_since_reset_.size());
 }
 
 void RandomAll::run() {
   config_.pd_idle = kPdIdle;
   config_.scrub_interval = kScrubInterval;
   config_.rh_threshold = kRhThreshold;
-  const uint32_t pages = tb_.build.num_subch == 2 ? 64 : 16;
-  config_.persist_base = pages / 2;
-  config_.persist_limit = pages / 2 + pages;
   for (auto& model : tb_.ddr) model->set_rh_threshold(static_cast<int>(kRhThreshold), true);
   if (!start()) return;
   tb_.mirror_faults = false;
@@ -299,6 +311,14 @@ void RandomAll::run() {
   const uint64_t excused = tb_.axi.poison_excused;
   read_back("read-back after the marks");
   tb_.check(tb_.axi.poison_excused == excused, "poison returned after every failing rank was marked");
+  tb_.wait_idle_status();
+  const uint32_t dev_mark = tb_.reg_read(tb::reg::kDevMark);
+  int wrong = 0;
+  for (uint64_t line : touched_) {
+    std::string why;
+    if (!tb_.line_stored(line, dev_mark, &why) && ++wrong <= 5) tb_.error("at the end: %s", why.c_str());
+  }
+  tb_.progress("%zu lines checked in DRAM, %d wrong", touched_.size(), wrong);
 
   std::string counters;
   for (int s = 0; s < tb_.build.num_subch; ++s) {
