@@ -128,6 +128,7 @@ TB_TEST(power_down) {
       else
         write_full(tb, lines, 1, line);
       tb.drain();
+      tb.wait_idle_status();
       tb.check(watch.rank(s, r).pdx > before, "subchannel %d rank %d: request served without a PDX", s, r);
       tb.progress("power_down: request to subchannel %d rank %d done %llu cycles after it was queued", s, r,
                   static_cast<unsigned long long>(tb.cycle - issued));

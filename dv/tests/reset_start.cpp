@@ -250,11 +250,15 @@ TB_TEST(reset_states) {
   reset_and_restart(tb, lines, "during a neighbor refresh", rh_program);
 
   // Bank sweep after more rows of one rank reach the threshold than the table holds
+  // The swept bank is held for the whole sweep, so stop at the first sign of it
   bool sweeping = false;
+  const auto sweep_seen = [&] {
+    if (tb.cycle % 32 == 0) sweeping = tb.reg_read(tb::reg::kStatus) & QZ_DMC_STATUS_RH_SWEEP_MASK;
+    return sweeping;
+  };
   for (int pair = 0; pair < 24 && !sweeping && !tb.stop_requested(); ++pair) {
     const int base_row = 5000 + 300 * pair;
-    hammer(tb, 0, 0, pair % 8, (pair / 8) % 4, base_row, 2 * static_cast<int>(threshold) + 4, [] { return false; });
-    sweeping = tb.reg_read(tb::reg::kStatus) & QZ_DMC_STATUS_RH_SWEEP_MASK;
+    hammer(tb, 0, 0, pair % 8, (pair / 8) % 4, base_row, 2 * static_cast<int>(threshold) + 4, sweep_seen);
   }
   tb.check(sweeping, "STATUS.RH_SWEEP never set after 24 pairs of rows reached the threshold");
   tb.run(tb.rng() % 2000);
@@ -269,11 +273,14 @@ TB_TEST(registers_fields) {
   qz::RegModel model(tb.build);
   int checked = 0;
 
-  // Reset value of every listed register
+  // Reset value of every listed register. STATUS.INIT_DONE and STATUS.IDLE
+  // follow the PHY input and the empty queues, which the reset value of the
+  // table does not settle, so they are left out.
   for (const qz::RegSpec& spec : qz::register_table()) {
     bool slverr = false;
     const uint32_t value = tb.apb.read(spec.offset, &slverr);
-    const qz::RegExpect want = model.read(spec.offset);
+    qz::RegExpect want = model.read(spec.offset);
+    if (spec.offset == tb::reg::kStatus) want.known &= ~(QZ_DMC_STATUS_INIT_DONE_MASK | tb::reg::kStatusIdle);
     if (want.slverr_known) tb.check(slverr == want.slverr, "%s: PSLVERR %d on a read after reset", spec.name, slverr);
     tb.check((value & want.known) == (want.data & want.known), "%s reads 0x%08x after reset, expected 0x%08x",
              spec.name, value, want.data);
@@ -291,7 +298,8 @@ TB_TEST(registers_fields) {
       tb.check(slverr == wrote.slverr, "%s: PSLVERR %d on a write of 0x%08x before enable", spec.name, slverr,
                pattern);
       const uint32_t value = tb.reg_read(spec.offset);
-      const qz::RegExpect want = model.read(spec.offset);
+      qz::RegExpect want = model.read(spec.offset);
+      if (spec.offset == tb::reg::kStatus) want.known &= ~(QZ_DMC_STATUS_INIT_DONE_MASK | tb::reg::kStatusIdle);
       tb.check((value & want.known) == (want.data & want.known), "%s reads 0x%08x after a write of 0x%08x, expected 0x%08x",
                spec.name, value, pattern, want.data);
     }
