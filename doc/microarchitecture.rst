@@ -491,11 +491,15 @@ treats a request in either queue as work for every rank. A rank is idle for
 power-down only while both queues are empty, no other requester names the
 rank, its banks are closed, no refresh of the rank is requested or owed, and
 ``qz_phy_if`` reports no read in flight and no write data pending
-(``phy_idle``). Any queued request wakes every rank in power-down. The same
-rule keeps refresh pull-in off while either queue holds a request, and a rank
-also has to be quiet for 63 cycles, counted from start-up, before it pulls a
-refresh in. A refresh that is not forced gives up its precharged banks when
-work arrives, so a pulled-in REF never waits in front of a request.
+(``phy_idle``). Any queued request wakes every rank in power-down. Refresh
+pull-in is kept off while the write queue holds an entry or a read candidate
+or row hit names the rank, and until the rank has been quiet for 8 cycles
+more than the longest programmed timing, counted from start-up and from its
+last host command. That is the longest a queued read can wait without a
+candidate, so reads are seen per rank and a busy rank does not stop the
+pull-ins of an idle one. A refresh that is not forced gives up its
+precharged banks when work arrives, so a pulled-in REF never waits in front
+of a request.
 
 ``qz_sched_arb`` holds the checks of every request against the eligibility of
 its cycle, the held banks, the blocked line and the fixed priorities of both
