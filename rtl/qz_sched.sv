@@ -97,7 +97,8 @@ module qz_sched
 
   localparam int NUM_BANKS = NUM_RANKS * BANKS_PER_RANK;
   localparam int FORCE_WAIT_W = TIMING_W + 4;
-  localparam int QUIET_W = 6;
+  localparam int QUIET_W = TIMING_W + 1;
+  localparam int QUIET_MARGIN = 8;
 
   // Start-up
   // The scheduler leaves its idle state only once the tracker has cleared its
@@ -286,12 +287,64 @@ module qz_sched
 
   assign o_bank_has_hit = bank_has_hit_r;
 
+  // Find the longest wait a queued request can spend without a candidate
+  // The refresh interval is not a wait
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [QUIET_W-1:0] longest_wait(input timing_t timing);
+    logic [TIMING_W-1:0] longest;
+    longest = timing.rcd;
+    for (int k = 0; k < 24; k++) begin
+      logic [TIMING_W-1:0] value;
+      case (k)
+        0: value = timing.rp;
+        1: value = timing.ras;
+        2: value = timing.rc;
+        3: value = timing.rtp;
+        4: value = timing.wr;
+        5: value = timing.rrd_s;
+        6: value = timing.rrd_l;
+        7: value = timing.faw;
+        8: value = timing.ccd_s;
+        9: value = timing.ccd_l;
+        10: value = timing.ccd_l_wr;
+        11: value = timing.wtr_s;
+        12: value = timing.wtr_l;
+        13: value = timing.rtw;
+        14: value = timing.rtrs;
+        15: value = timing.rfc;
+        16: value = timing.rfcsb;
+        17: value = timing.refsbrd;
+        18: value = timing.xp;
+        19: value = timing.xs;
+        20: value = timing.cksre;
+        21: value = timing.cpded;
+        22: value = timing.pd;
+        default: value = timing.wl;
+      endcase
+      if (value > longest) begin
+        longest = value;
+      end
+    end
+    return QUIET_W'(longest) + QUIET_W'(QUIET_MARGIN);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [QUIET_W-1:0] quiet_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    quiet_limit_r <= longest_wait(i_timing);
+  end
+
   // Find ranks with work of any requester
-  // The queues report their occupancy for the whole subchannel, so a request
-  // in either queue counts for every rank. A rank counts as idle for a
-  // pull-in only after some quiet cycles from the start and from its last
-  // host command, because a queue shows no candidate while it waits on timing.
+  // The queues report their occupancy for the whole subchannel. A rank counts
+  // as idle for a pull-in when no candidate or hit names it, the write queue
+  // is empty, and it has been quiet since start-up and since its
+  // last host command for longer than any timing wait, during which a queued
+  // request shows no candidate. Power-down takes the stricter rule of empty
+  // queues.
   logic host_work;
+  logic write_mode_r;
+  logic writes_queued_any;
   logic [NUM_RANKS-1:0] rank_wanted;
   logic [NUM_RANKS-1:0] aux_wanted;
   logic [NUM_RANKS-1:0] rank_host_cmd;
@@ -302,6 +355,7 @@ module qz_sched
   logic [NUM_RANKS-1:0][QUIET_W-1:0] rank_quiet_nxt;
 
   assign host_work = (i_rq_dram_reads != '0) || (i_wq_occupancy != '0);
+  assign writes_queued_any = (i_wq_occupancy != '0);
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
@@ -323,15 +377,15 @@ module qz_sched
       rank_cmd[r] = (o_col_issue.valid && (o_col_issue.rank == RANK_W'(r))) ||
           ((o_row_issue.cmd != ROW_NOP) && (o_row_issue.rank == RANK_W'(r)));
       rank_quiet_nxt[r] = rank_quiet_r[r];
-      if (!serving || host_work || rank_wanted[r] || aux_wanted[r] || rank_host_cmd[r]) begin
+      if (!serving || writes_queued_any || rank_wanted[r] || aux_wanted[r] || rank_host_cmd[r]) begin
         rank_quiet_nxt[r] = '0;
       end else if (rank_quiet_r[r] != '1) begin
         rank_quiet_nxt[r] = rank_quiet_r[r] + 1'b1;
       end
 
       // No pull-in while work waits, before the rank has been quiet, or asleep
-      rank_busy[r] = host_work || rank_wanted[r] || aux_wanted[r] || (rank_quiet_r[r] != '1) ||
-          rank_asleep[r];
+      rank_busy[r] = writes_queued_any || rank_wanted[r] || aux_wanted[r] ||
+          (rank_quiet_r[r] < quiet_limit_r) || rank_asleep[r];
 
       // Power-down needs a rank with nothing queued, open or owed
       rank_idle[r] = serving && !i_drain && !host_work && !rank_wanted[r] && !aux_wanted[r] &&
@@ -389,7 +443,6 @@ module qz_sched
   );
 
   // Direction, forced to writes in drain mode
-  logic write_mode_r;
   logic write_mode_nxt;
   logic reads_waiting;
   logic writes_queued;
