@@ -211,13 +211,25 @@ TB_TEST(startup_refresh) {
   double busy = 0;
   for (int s = 0; s < tb.build.num_subch; ++s) busy += static_cast<double>(tb.bus_busy(s) - busy_before[s]);
   const double cycles = static_cast<double>(tb.cycle - enabled);
+  const int window_refreshes = refreshes;
   std::printf("startup_refresh: %d REFs in the first %.0f cycles after enable, running from cycle %llu after "
               "enable, data-bus efficiency %.1f%% of the window, %.1f%% from running\n",
-              refreshes, cycles, static_cast<unsigned long long>(running == qz::kNever ? 0 : running - enabled),
+              window_refreshes, cycles, static_cast<unsigned long long>(running == qz::kNever ? 0 : running - enabled),
               100.0 * busy / (cycles * tb.build.num_subch),
               running == qz::kNever ? 0.0 : 100.0 * busy / ((tb.cycle - running) * static_cast<double>(tb.build.num_subch)));
   tb.check(running != qz::kNever, "STATUS.RUNNING not set within %d cycles of enable", window);
-  tb.check(watch.flagged == 0, "%d pull-in refreshes while host work waited", watch.flagged);
+
+  // Keep the writes coming until every rank has had a REF under load, so the
+  // check also meets refreshes that are due
+  const int ranks = tb.build.num_subch * tb.build.num_ranks;
+  while (refreshes < window_refreshes + ranks && tb.cycle - enabled < 4ull * window && !tb.stop_requested()) {
+    while (tb.axi.writes_outstanding() < 192) queue_write();
+    tb.run(50);
+  }
+
+  // Keep checking the REFs while the queued writes drain and read back
   tb.drain();
   read_back(tb, lines);
+  tb.progress("startup_refresh: %d REFs in the whole run", refreshes);
+  tb.check(watch.flagged == 0, "%d pull-in refreshes while host work waited", watch.flagged);
 }
