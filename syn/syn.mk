@@ -36,7 +36,7 @@ SYN_LEFS = $(ASAP7_LEF_DIR)/asap7_tech_1x_201209.lef \
 
 # Units that are synthesized alone
 SYN_UNITS := qz_wq qz_sched qz_rob qz_axi_wr qz_axi_rd qz_fe qz_ecc_dec qz_ecc_enc \
-  qz_regs qz_rq qz_phy_if qz_subch
+  qz_regs qz_rq qz_phy_if qz_recovery qz_rh qz_scrub qz_power qz_log_merge qz_subch
 SYN_PACKAGES := rtl/qz_pkg.sv rtl/qz_ecc_pkg.sv
 SYN_BUILDS := large small
 
