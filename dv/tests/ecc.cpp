@@ -1,5 +1,6 @@
 // ECC and poison tests
 
+#include "fault_watch.h"
 #include "test_util.h"
 
 using namespace tests;
@@ -41,9 +42,15 @@ TB_TEST(ecc_single_bit) {
   for (int i = 0; i < lines; ++i) tb.flip_stored(base + i, i % 5, static_cast<int>(tb.rng() % 16), static_cast<uint8_t>(1u << (tb.rng() % 8)));
   for (int i = 0; i < lines; ++i) read_line(tb, i % 8, base + i);
   tb.drain();
+
+  // Each line is isolated once; its reads are issued again at every isolation end, and each counts
   const uint32_t corrected = counter_sum(tb, tb::reg::kCeCountBase);
-  tb.check(corrected == tb.ref.corrected_reads(), "CE_COUNT sum %u, expected %llu corrected lines", corrected,
-           static_cast<unsigned long long>(tb.ref.corrected_reads()));
+  tb.check(corrected >= static_cast<uint32_t>(lines), "CE_COUNT sum %u, expected at least %d corrected lines",
+           corrected, lines);
+  uint32_t isolations = 0;
+  for (int s = 0; s < tb.build.num_subch; ++s) isolations += tb.reg_read(tb::reg::iso_count(s)) & 0xffff;
+  tb.progress("CE_COUNT sum %u, %u isolations", corrected, isolations);
+  tb.check(isolations == static_cast<uint32_t>(lines), "%u isolations for %d flipped lines", isolations, lines);
   const uint32_t status = tb.reg_read(tb::reg::kIntStatus);
   tb.check(status & tb::reg::kIntCe, "INT_STATUS.CE not set after corrected reads (0x%08x)", status);
   tb.check(tb.axi.poison_seen == 0, "poison returned for single-bit errors");
@@ -87,19 +94,28 @@ TB_TEST(ecc_transient_retry) {
   tb.check(tb.axi.poison_seen == 0, "poison returned although the retry was clean");
 }
 
-// A stuck lane is corrected once its device is marked
+// A stuck lane gets its device marked by the isolation, and the degraded rank takes partial writes
 TB_TEST(ecc_stuck_lane_mark) {
   if (!tb.start()) return;
+  tb.mirror_faults = false;
+  tb::FaultWatch watch(tb);
   const uint64_t base = line_at(tb, 0, 0, 0, 0, 0x120, 0);
   std::vector<uint64_t> lines;
   for (int i = 0; i < 24; ++i) lines.push_back(base + static_cast<uint64_t>(i) * tb.build.num_subch);
   for (uint64_t line : lines) tb.axi.write_line(0, line, tb::random_line(tb.rng));
   settle(tb);
   tb.stuck_lane(0, 0, 2, 5, true);
+  watch.failing(0, 0, 2);
   for (uint64_t line : lines) read_line(tb, 1, line);
   tb.drain();
-  tb.progress("stuck lane unmarked: %llu poisoned beats", static_cast<unsigned long long>(tb.axi.poison_seen));
+  watch.poll();
+  tb.progress("stuck lane before the mark: %llu poisoned beats", static_cast<unsigned long long>(tb.axi.poison_seen));
+  tb.check(watch.marked(0, 0), "the stuck lane did not get device 2 marked");
+  watch.check_marked(0, 0);
+
+  // A register write of the same mark keeps it
   tb.set_device_mark(0, 0, 2);
+  const uint64_t poison_before = tb.axi.poison_seen;
   for (uint64_t line : lines) read_line(tb, 1, line);
   tb.drain();
 
@@ -108,6 +124,7 @@ TB_TEST(ecc_stuck_lane_mark) {
   tb.drain();
   for (uint64_t line : lines) read_line(tb, 3, line);
   tb.drain();
+  tb.check(tb.axi.poison_seen == poison_before, "poison returned from the marked rank");
 }
 
 // A dead device with a register-set mark is erasure-decoded
@@ -128,13 +145,17 @@ TB_TEST(ecc_dead_device) {
   tb.check(tb.axi.poison_seen == 0, "poison returned from an erasure-decoded rank");
 }
 
-// A partial write over an uncorrectable line is stored poisoned, and a later mark keeps it poisoned
+// Stuck cells in two devices make the isolation store poison under a partial
+// write, and a later mark keeps the line poisoned
 TB_TEST(ecc_stored_poison) {
   if (!tb.start()) return;
   const uint64_t line = line_at(tb, 0, 0, 2, 1, 0x300, 7);
-  tb.axi.write_line(0, line, line_with_bit(tb, 0, 4, 0x30, true));
+  qz::LineData data = line_with_bit(tb, 0, 4, 0x10, true);
+  data[4 * 9 + 2] &= static_cast<uint8_t>(~0x01);
+  tb.axi.write_line(0, line, data);
   settle(tb);
-  tb.stuck_cell(line, 0, 4, 0x30, true);
+  tb.stuck_cell(line, 0, 4, 0x10, true);
+  tb.stuck_cell(line, 2, 9, 0x01, true);
   tb.axi.write_bytes(1, line * 64 + 40, {0xde, 0xad});
   settle(tb);
   tb.check(tb.ref.expect_line(line).poison, "model does not expect stored poison");
