@@ -395,6 +395,11 @@ module qz_dmc
     adr_req |-> !(i_axi_awvalid && o_axi_awready) && !(i_axi_arvalid && o_axi_arready))
   else $error("AW or AR accepted during ADR");
 
+  // ADR done only inside an ADR
+  a_done_in_adr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adr_done |-> $past(status.adr_active))
+  else $error("ADR done outside an ADR");
+
   // Idle status only with every subchannel idle
   a_idle_subch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) status.idle |-> &subch_idle)

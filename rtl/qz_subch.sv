@@ -527,6 +527,26 @@ module qz_subch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_idle |-> !o_phy_col_valid && !o_phy_wrdata_valid)
   else $error("subchannel idle with a column command or write data on the port");
+
+  // No column command reaches a sleeping rank
+  a_col_awake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    col_issue.valid |-> !o_power_state.power_down[col_issue.rank] &&
+      !o_power_state.self_refresh[col_issue.rank])
+  else $error("column command to a rank in power-down or self-refresh");
+
+  // Host reads leave for DRAM only outside a drain
+  a_drain_holds_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain && $past(
+      i_drain
+  ) && col_issue.valid && col_issue.cmd == COL_RD |-> col_issue.src != SRC_HOST)
+  else $error("host read sent to DRAM during an ADR drain");
+
+  // The recovery engine marks only built ranks
+  a_mark_built :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mark_set.valid |-> 32'(o_mark_set.rank) < NUM_RANKS)
+  else $error("device mark for a rank that is not built");
 `endif
 
 endmodule
