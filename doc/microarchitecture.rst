@@ -512,6 +512,20 @@ front end's acceptance, drives ``drain`` to every subchannel, and raises
 it that the front end holds no write and its own write queue, PHY write
 pipeline, recovery engine and tracker are idle.
 
+The front end holds no write when its AW queue and line buffer are empty
+(``o_wr_idle``). For the PHY write pipeline ``qz_adr`` takes the PHY
+interface's ``phy_idle``, which also waits for reads in flight. The
+subchannel's drain-idle must then hold for eight cycles (``DRAIN_SETTLE``),
+so that an uncorrectable read that has just left the PHY interface reaches
+the recovery engine with its isolation request before the SRE sequence
+starts. ``qz_adr``
+decides at the rising edge of the synchronized request whether the controller
+has started, which it has once any command is on the PHY ports or a write was
+accepted. An ADR before that start holds the enable to the subchannels low
+until the request falls, so no start-up command goes out during it.
+Acceptance stops in the first cycle in which the synchronized request is
+high, and ``drain`` follows one cycle later from a register.
+
 Log merge
 ---------
 

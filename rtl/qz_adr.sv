@@ -1,7 +1,8 @@
 // ADR drain control
 
 module qz_adr #(
-    parameter int NUM_SUBCH = 2
+    parameter int NUM_SUBCH    = 2,
+    parameter int DRAIN_SETTLE = 8
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,6 +28,9 @@ module qz_adr #(
     output logic o_adr_done
 );
 
+  localparam int SETTLE_W = $clog2(DRAIN_SETTLE + 1);
+  localparam logic [SETTLE_W-1:0] SETTLE_DONE = SETTLE_W'(DRAIN_SETTLE);
+
   logic adr_r;
   logic adr_start;
   logic started_r;
@@ -35,6 +39,8 @@ module qz_adr #(
   logic drain_r;
   logic done_r;
   logic done_nxt;
+  logic [NUM_SUBCH-1:0] idle_now;
+  logic [NUM_SUBCH-1:0][SETTLE_W-1:0] settle_r;
 
   // Remember a command or an accepted write since reset. A write that no
   // command has served yet must still be drained, so it counts as a start.
@@ -90,8 +96,30 @@ module qz_adr #(
   assign o_adr_active = i_adr_req;
   assign o_adr_done = done_r;
 
-  // Drain-idle of each subchannel
-  assign o_drain_idle = {NUM_SUBCH{i_fe_wr_idle}} & i_wq_empty & i_phy_wr_idle & i_rec_idle & i_rh_idle;
+  // Drain-idle of each subchannel. The state must hold for DRAIN_SETTLE
+  // cycles, because a read that leaves the PHY interface just before can still
+  // bring an isolation request to the recovery engine a few cycles later.
+  assign idle_now = {NUM_SUBCH{i_fe_wr_idle}} & i_wq_empty & i_phy_wr_idle & i_rec_idle & i_rh_idle;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settle_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        if (!idle_now[s]) begin
+          settle_r[s] <= '0;
+        end else if (settle_r[s] != SETTLE_DONE) begin
+          settle_r[s] <= settle_r[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NUM_SUBCH; s++) begin
+      o_drain_idle[s] = idle_now[s] && (settle_r[s] == SETTLE_DONE);
+    end
+  end
 
 `ifndef SYNTHESIS
   a_done_in_adr :
@@ -114,6 +142,10 @@ module qz_adr #(
   a_no_enable_while_unstarted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unstarted_nxt |-> !o_enable)
   else $error("enable passed during an ADR before start-up");
+
+  a_drain_idle_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_drain_idle & ~idle_now) == '0)
+  else $error("drain-idle reported with work left in the subchannel");
 
   a_started_done_needs_sr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adr_done && !$past(
