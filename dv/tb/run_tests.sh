@@ -2,15 +2,18 @@
 # Run the top-level test list
 #
 # Usage: run_tests.sh [LIST] [NAME_FILTER]
-# Each list line is "name build seed", with build large or small, and may end
-# in "known: <reason>" for a listed known issue. A known test still runs and
-# its result is printed, but it is counted apart from the others. TB_JOBS sets
-# the number of tests run at once (2 by default).
+# Each list line is "name build seed", with build large or small. It may go on
+# with "harness: verilator" or "harness: simulator" for a run that belongs to
+# one harness build only, which TB_HARNESS names (every line runs when it is
+# unset), and may end in "known: <reason>" for a listed known issue. A known
+# test still runs and its result is printed, but it is counted apart from the
+# others. TB_JOBS sets the number of tests run at once (2 by default).
 
 set -u
 list=${1:-dv/tests/tests.txt}
 filter=${2:-}
 build_dir=${TB_BUILD:-build/tb}
+harness=${TB_HARNESS:-}
 jobs=${TB_JOBS:-2}
 logs="$build_dir/logs"
 results="$logs/results"
@@ -24,6 +27,7 @@ builds=()
 seeds=()
 reasons=()
 line_number=0
+other_harness=0
 while IFS= read -r line || [[ -n "$line" ]]; do
   line_number=$((line_number + 1))
   [[ -z "${line//[[:space:]]/}" || "$line" =~ ^[[:space:]]*# ]] && continue
@@ -32,6 +36,18 @@ while IFS= read -r line || [[ -n "$line" ]]; do
   reason=""
   malformed=0
   [[ -z "${seed:-}" ]] && malformed=1
+
+  # Keep a line of one harness only on that harness
+  if [[ "${rest:-}" =~ ^harness:[[:space:]]*([a-z]+)[[:space:]]*(.*)$ ]]; then
+    only=${BASH_REMATCH[1]}
+    rest=${BASH_REMATCH[2]}
+    if [[ "$only" != verilator && "$only" != simulator ]]; then
+      malformed=1
+    elif [[ -n "$harness" && "$only" != "$harness" ]]; then
+      other_harness=$((other_harness + 1))
+      continue
+    fi
+  fi
   if [[ -n "${rest:-}" ]]; then
     if [[ "$rest" =~ ^known:[[:space:]]*([^[:space:]].*)$ ]]; then
       reason=${BASH_REMATCH[1]}
@@ -92,6 +108,7 @@ report() {
 # Run the tests, TB_JOBS at a time, printing each as it ends
 total=${#names[@]}
 echo "running $total tests, $jobs at a time, logs in $logs"
+(( other_harness > 0 )) && echo "skipping $other_harness lines that belong to another harness"
 running=()
 next=0
 reported=0

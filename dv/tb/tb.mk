@@ -5,6 +5,8 @@ TB_BUILD ?= build/tb
 TB_RTL_F ?= rtl/qz_dmc.f
 TB_CXX ?= g++
 TB_JOBS ?= 2
+# Harness named by the list lines that run on one harness only
+TB_HARNESS ?= $(if $(filter verilator,$(notdir $(firstword $(VERILATE)))),verilator,simulator)
 
 TB_DIR := dv/tb
 TB_SOURCES := $(filter-out %selftest.cpp,$(wildcard $(TB_DIR)/*.cpp) $(wildcard dv/model/*.cpp)) \
@@ -46,4 +48,4 @@ tb-selftest: $(TB_BUILD)/selftest
 	$(TB_BUILD)/selftest
 
 tb-test: tb-build
-	TB_BUILD=$(TB_BUILD) TB_JOBS=$(TB_JOBS) $(TB_DIR)/run_tests.sh dv/tests/tests.txt
+	TB_BUILD=$(TB_BUILD) TB_JOBS=$(TB_JOBS) TB_HARNESS=$(TB_HARNESS) $(TB_DIR)/run_tests.sh dv/tests/tests.txt
