@@ -11,6 +11,7 @@ module qz_refresh
     input  logic     [  POSTPONE_W-1:0] i_postpone,
     input  logic     [  POSTPONE_W-1:0] i_pullin,
     input  logic                        i_busy,
+    input  logic                        i_pull_busy,
     input  logic                        i_rank_open,
     input  logic     [BANKS_PER_BG-1:0] i_index_open,
     input  logic                        i_take,
@@ -81,11 +82,19 @@ module qz_refresh
   // Hold a refresh from its precharge to its REF
   // A refresh that is not forced gives up its precharged banks as soon as the
   // rank has work again, so a pulled-in REF never waits in front of requests.
+  // An owed refresh goes in any short pause, a pull-in only when the rank has
+  // been idle for longer.
+  logic owed;
+  logic held_off;
+
+  assign owed = (debt_r > debt_t'(0));
+  assign held_off = owed ? i_busy : i_pull_busy;
+
   always_comb begin
     started_nxt = started_r;
     if (i_take) begin
       started_nxt = !ref_taken;
-    end else if (i_busy && !o_forced) begin
+    end else if (held_off && !o_forced) begin
       started_nxt = 1'b0;
     end
     if (!i_enable) begin
@@ -109,14 +118,12 @@ module qz_refresh
 
   // Request a refresh
   // Force at the postponement limit, but never with nothing owed.
-  logic owed;
   logic pull_ok;
 
-  assign owed = (debt_r > debt_t'(0));
   assign o_owed = i_enable && owed;
   assign o_forced = i_enable && owed && (debt_r >= postpone_limit);
   assign pull_ok = (debt_r > pullin_floor);
-  assign o_req_valid = o_forced || (i_enable && !i_busy && (started_r || pull_ok));
+  assign o_req_valid = o_forced || (i_enable && !held_off && (started_r || pull_ok));
   assign o_req_index = index_r;
 
   always_comb begin
@@ -132,7 +139,7 @@ module qz_refresh
   // between its PRE and REF would cost the precharge and can repeat forever.
   logic reserve;
 
-  assign reserve = o_forced || (started_r && !i_busy);
+  assign reserve = o_forced || (started_r && !held_off);
 
   always_comb begin
     o_reserve_rank  = reserve && !i_samebank;
@@ -157,7 +164,7 @@ module qz_refresh
 
   a_reserve_forced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_reserve_rank || (o_reserve_index != '0)) |-> o_forced || (started_r && !i_busy))
+      (o_reserve_rank || (o_reserve_index != '0)) |-> o_forced || (started_r && !held_off))
   else $error("banks reserved without a forced or started refresh");
 
   a_started_settles :

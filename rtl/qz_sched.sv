@@ -99,6 +99,7 @@ module qz_sched
   localparam int FORCE_WAIT_W = TIMING_W + 4;
   localparam int QUIET_W = TIMING_W + 1;
   localparam int QUIET_MARGIN = 8;
+  localparam int PAUSE_CYCLES = 15;
 
   // Start-up
   // The scheduler leaves its idle state only once the tracker has cleared its
@@ -235,6 +236,7 @@ module qz_sched
   logic [NUM_RANKS-1:0][BANKS_PER_BG-1:0] ref_reserve_index;
   logic [NUM_RANKS-1:0] ref_take;
   logic [NUM_RANKS-1:0] rank_busy;
+  logic [NUM_RANKS-1:0] rank_pull_busy;
   logic [NUM_RANKS-1:0] rank_asleep;
   logic [NUM_RANKS-1:0] self_refresh;
 
@@ -248,6 +250,7 @@ module qz_sched
         .i_postpone     (i_cfg.ref_postpone),
         .i_pullin       (i_cfg.ref_pullin),
         .i_busy         (rank_busy[r]),
+        .i_pull_busy    (rank_pull_busy[r]),
         .i_rank_open    (rank_open[r]),
         .i_index_open   (index_open[r]),
         .i_take         (ref_take[r]),
@@ -377,15 +380,16 @@ module qz_sched
       rank_cmd[r] = (o_col_issue.valid && (o_col_issue.rank == RANK_W'(r))) ||
           ((o_row_issue.cmd != ROW_NOP) && (o_row_issue.rank == RANK_W'(r)));
       rank_quiet_nxt[r] = rank_quiet_r[r];
-      if (!serving || writes_queued_any || rank_wanted[r] || aux_wanted[r] || rank_host_cmd[r]) begin
+      if (!serving || rank_wanted[r] || aux_wanted[r] || rank_host_cmd[r]) begin
         rank_quiet_nxt[r] = '0;
       end else if (rank_quiet_r[r] != '1) begin
         rank_quiet_nxt[r] = rank_quiet_r[r] + 1'b1;
       end
 
-      // No pull-in while work waits, before the rank has been quiet, or asleep
-      rank_busy[r] = writes_queued_any || rank_wanted[r] || aux_wanted[r] ||
-          (rank_quiet_r[r] < quiet_limit_r) || rank_asleep[r];
+      // An owed refresh takes a short pause, a pull-in a rank that is truly idle
+      rank_busy[r] = rank_wanted[r] || aux_wanted[r] ||
+          (rank_quiet_r[r] < QUIET_W'(PAUSE_CYCLES)) || rank_asleep[r];
+      rank_pull_busy[r] = rank_busy[r] || writes_queued_any || (rank_quiet_r[r] < quiet_limit_r);
 
       // Power-down needs a rank with nothing queued, open or owed
       rank_idle[r] = serving && !i_drain && !host_work && !rank_wanted[r] && !aux_wanted[r] &&
