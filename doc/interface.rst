@@ -669,12 +669,14 @@ Each rank counts ``T_REFI`` and keeps a refresh debt. Refresh is postponed while
 the rank is busy, up to ``REF.POSTPONE`` intervals, pulled in by up to
 ``REF.PULLIN`` intervals while the rank is idle, and forced when the debt
 reaches the postponement limit. The debt never exceeds ``REF.POSTPONE + 1``.
-A rank is idle for a pull-in when the write queue of its subchannel is
-empty, no queued read and no other requester asks for the rank, and it has
-been quiet since start-up and since its last read for 8 cycles more than the
-longest programmed timing, because a queued read can wait that long before
-it asks. A refresh below the postponement limit gives way as soon as a
-request arrives, also between its precharge and its REF.
+A rank is busy while a queued request or another requester asks for it,
+and for 15 cycles after that. A refresh that is owed but not forced goes in
+any such pause. A pull-in needs a rank that is truly idle: the write queue of
+its subchannel is empty, and the rank has been quiet since start-up and since
+its last read for 8 cycles more than the longest programmed timing, because a
+queued read can wait that long before it asks. A refresh below the
+postponement limit gives way as soon as a request arrives, also between its
+precharge and its REF.
 
 With ``REF.SAMEBANK`` clear, a refresh is a REFab after every bank of the rank
 is precharged. With ``REF.SAMEBANK`` set, a refresh interval is served by four

@@ -491,11 +491,12 @@ treats a request in either queue as work for every rank. A rank is idle for
 power-down only while both queues are empty, no other requester names the
 rank, its banks are closed, no refresh of the rank is requested or owed, and
 ``qz_phy_if`` reports no read in flight and no write data pending
-(``phy_idle``). Any queued request wakes every rank in power-down. Refresh
-pull-in is kept off while the write queue holds an entry or a read candidate
-or row hit names the rank, and until the rank has been quiet for 8 cycles
-more than the longest programmed timing, counted from start-up and from its
-last host command. That is the longest a queued read can wait without a
+(``phy_idle``). Any queued request wakes every rank in power-down. An owed
+refresh goes when no candidate or row hit has named the rank for 15 cycles.
+A pull-in is kept off while the write queue holds an entry or a read
+candidate or row hit names the rank, and until the rank has been quiet for 8
+cycles more than the longest programmed timing, counted from start-up and
+from its last host command. That is the longest a queued read can wait without a
 candidate, so reads are seen per rank and a busy rank does not stop the
 pull-ins of an idle one. A refresh that is not forced gives up its
 precharged banks when work arrives, so a pulled-in REF never waits in front
