@@ -74,18 +74,21 @@ TB_TEST(adr_full_queue) {
     std::vector<tb::WritePtr> writes;
     int partial = 0;
 
-    // Queue more lines than the write queues hold, half of them partial
+    // Queue more lines than the write queues hold. At random banks most lines
+    // are partial and reads compete for the bus, because full lines to
+    // random banks drain as fast as the port delivers them.
     for (int i = 0; i < 200; ++i)
       for (int s = 0; s < tb.build.num_subch; ++s) {
         const uint64_t line = phase == 0 ? random_line_below(tb, capacity_lines)
                                          : line_at(tb, s, 0, 5, 2, 0x400 + i, i % 64);
-        const bool part = tb.rng() % 2;
+        const bool part = phase == 0 ? tb.rng() % 4 != 0 : tb.rng() % 2 != 0;
         partial += part;
         writes.push_back(part ? write_partial(tb, lines, i % 16, line) : write_full(tb, lines, i % 16, line));
+        if (phase == 0 && i % 2 == 0) read_line(tb, 16 + s, random_line_below(tb, capacity_lines));
       }
     const bool full = wait_aw_stall(tb, 32, 20000);
-    tb.progress("adr_full_queue %s: %s, %d partial lines queued", phase_name[phase],
-                full ? "write path full" : "the write path never stalled", partial);
+    tb.progress("adr_full_queue %s: write path full %d, %d partial lines queued", phase_name[phase], full, partial);
+    tb.check(full, "adr_full_queue %s: the write path never stalled, so the queues were not full", phase_name[phase]);
 
     // Load of the bound: no fault, so no isolation, and no sweep at the default threshold
     qz::AdrLoad load;
