@@ -239,7 +239,7 @@ TB_TEST(adr_during_refresh) {
 // ADR while a neighbor refresh holds the bank of queued writes (R6), at a
 // scaled threshold, with the device model checking every victim
 TB_TEST(adr_during_mitigation) {
-  const uint32_t threshold = 16;
+  const uint32_t threshold = 24;
   tb.reset();
   for (auto& model : tb.ddr) model->set_rh_threshold(static_cast<int>(threshold), true);
   tb::StartConfig config;

@@ -181,7 +181,7 @@ bool hammer(tb::Tb& tb, int subch, int rank, int bg, int bank, int row, int read
 // A reset in each state of the controller: power-down, isolation, ADR drain,
 // self-refresh, a running neighbor refresh and a bank sweep
 TB_TEST(reset_states) {
-  const uint32_t threshold = 16;
+  const uint32_t threshold = 24;
   tb::StartConfig config;
   config.pd_idle = 16;
   if (!tb.start(config)) return;
