@@ -486,12 +486,18 @@ TB_TEST(adr_special) {
   }
   read_back(tb, lines);
 
-  // A reset in mid-drain, with i_adr_req still high after it
+  // A reset right after the first SRE of the drain, so that some ranks can be
+  // left awake (E15), with i_adr_req still high after it
   for (int i = 0; i < 64; ++i) write_full(tb, lines, i % 8, 0xc000 + tb.rng() % 512);
   tb.run(20);
   tb.misc.adr_req = true;
-  tb.run(20 + tb.rng() % 200);
-  tb.progress("adr_special: reset during the drain with %zu writes outstanding", tb.axi.writes_outstanding());
+  if (!tb.wait_for([&] {
+        for (int s = 0; s < tb.build.num_subch; ++s)
+          if (row_command(tb.phy_pins.out[s], qz::RowCmd::kSre)) return true;
+        return false;
+      }, 40000, "the first SRE of the drain"))
+    return;
+  tb.progress("adr_special: reset after the first SRE with %zu writes outstanding", tb.axi.writes_outstanding());
   tb.reset(6, true);
   const uint64_t after_reset = tb.cycle;
   command = false;
