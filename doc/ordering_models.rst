@@ -39,7 +39,7 @@ enabled rule is reported as a deadlock.
    * - ``host_order``
      - 6,893,817
      - 23,240,553
-     - 357 s (see below)
+     - 149 s (see below)
      - pass
    * - ``wq_pipe``
      - 228,436
@@ -47,17 +47,19 @@ enabled rule is reported as a deadlock.
      - 88 s
      - pass
    * - each run with one rule removed
-     - under 230,000
-     - under 510,000
+     - under 240,000
+     - under 550,000
      - 10 s or less
      - fails as expected
 
 Most of the ``wq_pipe`` time is spent proving its liveness property after the
 states have been explored (about 30 s). The ``host_order`` time was measured
-with two threads on a machine whose eight cores carried a load of about 40.
-Before the isolation was added the model had 3,327,538 states and ran in 43 s,
-about 77,000 states per second, which would put the present run at about 90 s
-on a machine without other load.
+with two threads on a machine whose eight cores carried a load of about 30,
+and an earlier run under a load of about 40 took 357 s. Before the isolation
+was added the model had 3,327,538 states and ran in 43 s, about 77,000 states
+per second, which would put the present run at about 90 s on a machine
+without other load. The counterexample runs stop at their first error, so
+their state counts vary with the order in which the two threads meet it.
 
 Host ordering model
 -------------------
