@@ -18,7 +18,7 @@ module tb_sched;
   localparam int STREAM_WARMUP = 200;
   localparam int STREAM_WINDOW = 2000;
   localparam int PULLIN_WATCH = 5000;
-  localparam int PULLIN_QUIET = 64;
+  localparam int PULLIN_QUIET = 264;
   localparam int SR_HOLD_MAX = 600;
 
   // Clock and reset
