@@ -236,6 +236,7 @@ module qz_regs
 
   // Error log
   logic                                                    log_pop;
+  logic                                                    log_pop_r;
   logic        [                 4:0]                      log_count;
   logic        [                 7:0]                      log_lost;
   logic        [                31:0]                      log_head_data0;
@@ -609,7 +610,17 @@ module qz_regs
   end
 
   // Error log
-  assign log_pop = wr_commit && addr == REG_LOG_POP;
+  // Decode a LOG_POP write in its setup phase and pop in the access phase
+  // that always follows, so that no APB port reaches the log pointers.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log_pop_r <= 1'b0;
+    end else begin
+      log_pop_r <= setup && i_apb_pwrite && addr == REG_LOG_POP;
+    end
+  end
+
+  assign log_pop = log_pop_r;
 
   qz_regs_log #(
       .NUM_SUBCH(NUM_SUBCH),
@@ -758,6 +769,11 @@ module qz_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup && !addr_hit |=> o_apb_pslverr && o_apb_prdata == '0)
   else $error("access to an unmapped address accepted");
+
+  a_pop_with_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    log_pop == (wr_commit && addr == REG_LOG_POP))
+  else $error("log pop outside the access phase of a LOG_POP write");
 
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(int_status_r & int_enable_r))
