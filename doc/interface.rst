@@ -1153,7 +1153,8 @@ The following rules complete the table:
    * - 0x00C
      - ``STATUS``
      - RO
-     - 0
+     - 0, apart from the live bits ``INIT_DONE`` (``i_phy_init_done``) and
+       ``IDLE`` (1 with nothing in flight)
      - [0] ``RUNNING``, [1] ``INIT_DONE``, [2] ``IDLE``, [3] ``ADR_ACTIVE``,
        [4] ``ADR_DONE``, [5] ``ISOLATING`` (an isolation runs or is queued),
        [6] ``RH_SWEEP`` (a sweep runs), [11:8] ``DEGRADED``, [15:12]
