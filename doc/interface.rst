@@ -1032,9 +1032,12 @@ rank leaving self-refresh starts with no refresh debt.
 
 Special cases:
 
-* ADR while the controller has not started (no command sent and no write
-  accepted since the last reset) raises ``o_adr_done`` two cycles after the synchronized request and
-  sends no command. Once the resume start mode has sent its first SRX, an ADR
+* ADR while the controller has not started (it has not run, sent a command or
+  accepted a write since the last reset) raises ``o_adr_done`` two cycles
+  after the synchronized request and sends no command. Once the controller
+  runs, every rank of every subchannel is put into self-refresh, also the
+  ranks of a subchannel that has had no request, so that a later resume finds
+  every rank in self-refresh. Once the resume start mode has sent its first SRX, an ADR
   waits ``T_XS`` and sends SRE to every rank that is out of self-refresh
   before ``o_adr_done`` rises. An enable written during such an ADR takes effect when
   ``i_adr_req`` falls.

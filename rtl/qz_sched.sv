@@ -104,8 +104,10 @@ module qz_sched
   // Start-up
   // The scheduler leaves its idle state only once the tracker has cleared its
   // tables, and an enable written during an ADR waits for the ADR to end. The
-  // controller counts as started for an ADR once it has sent a command or
-  // queued a write.
+  // controller counts as started for an ADR once it has run, sent a command or
+  // queued a write. Every subchannel starts running in the same cycle, so a
+  // subchannel that never sent a command still puts its ranks to sleep and a
+  // later resume finds every rank in self-refresh.
   state_e state_r;
   state_e state_nxt;
   logic sr_start;
@@ -165,7 +167,7 @@ module qz_sched
   // Queued requests still complete after a disable, so only the front end stops
   assign serving   = (state_r == ST_RUN);
   assign o_running = serving && i_enable;
-  assign started   = started_r || (i_wq_occupancy != '0);
+  assign started   = started_r || serving || (i_wq_occupancy != '0);
 
   // Bank and rank timing
   // The queues pick from the look-ahead vectors, and the scheduler checks

@@ -1408,7 +1408,7 @@ module tb_sched;
     bit started;
     all_sr = 1'b1;
     if (wq_occupancy != '0) cmd_seen = 1'b1;
-    started = cmd_seen;
+    started = cmd_seen || running || first_run_cycle >= 0;
     for (int r = 0; r < NUM_RANKS; r++) begin
       all_sr &= cr[r].in_sr && (cycle - cr[r].sre_cycle >= longint'(timing.cksre));
     end
