@@ -80,10 +80,10 @@ module qz_refresh
   end
 
   // Hold a refresh from its precharge to its REF
-  // A refresh that is not forced gives up its precharged banks as soon as the
-  // rank has work again, so a pulled-in REF never waits in front of requests.
   // An owed refresh goes in any short pause, a pull-in only when the rank has
-  // been idle for longer.
+  // been idle for longer. A pull-in gives up its precharged banks as soon as
+  // the rank has work again, so a pulled-in REF never waits in front of
+  // requests, while an owed refresh keeps them.
   logic owed;
   logic held_off;
 
@@ -94,7 +94,7 @@ module qz_refresh
     started_nxt = started_r;
     if (i_take) begin
       started_nxt = !ref_taken;
-    end else if (held_off && !o_forced) begin
+    end else if (held_off && !owed) begin
       started_nxt = 1'b0;
     end
     if (!i_enable) begin
@@ -123,7 +123,8 @@ module qz_refresh
   assign o_owed = i_enable && owed;
   assign o_forced = i_enable && owed && (debt_r >= postpone_limit);
   assign pull_ok = (debt_r > pullin_floor);
-  assign o_req_valid = o_forced || (i_enable && !held_off && (started_r || pull_ok));
+  assign o_req_valid = o_forced || (i_enable && started_r && owed) ||
+      (i_enable && !held_off && (started_r || pull_ok));
   assign o_req_index = index_r;
 
   always_comb begin
@@ -139,7 +140,7 @@ module qz_refresh
   // between its PRE and REF would cost the precharge and can repeat forever.
   logic reserve;
 
-  assign reserve = o_forced || (started_r && !held_off);
+  assign reserve = o_forced || (started_r && (owed || !held_off));
 
   always_comb begin
     o_reserve_rank  = reserve && !i_samebank;
@@ -164,7 +165,7 @@ module qz_refresh
 
   a_reserve_forced :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_reserve_rank || (o_reserve_index != '0)) |-> o_forced || (started_r && !held_off))
+      (o_reserve_rank || (o_reserve_index != '0)) |-> o_forced || (started_r && (owed || !held_off)))
   else $error("banks reserved without a forced or started refresh");
 
   a_started_settles :
