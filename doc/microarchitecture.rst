@@ -498,9 +498,8 @@ candidate or row hit names the rank, and until the rank has been quiet for 8
 cycles more than the longest programmed timing, counted from start-up and
 from its last host command. That is the longest a queued read can wait without a
 candidate, so reads are seen per rank and a busy rank does not stop the
-pull-ins of an idle one. A refresh that is not forced gives up its
-precharged banks when work arrives, so a pulled-in REF never waits in front
-of a request.
+pull-ins of an idle one. A pull-in gives up its precharged banks when work
+arrives, so a pulled-in REF never waits in front of a request.
 
 ``qz_sched_arb`` holds the checks of every request against the eligibility of
 its cycle, the held banks, the blocked line and the fixed priorities of both
