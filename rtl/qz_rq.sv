@@ -147,6 +147,10 @@ module qz_rq
   col_cand_t                               col_cand_nxt;
   row_cand_t                               row_cand_r;
   row_cand_t                               row_cand_nxt;
+  logic       [      DEPTH-1:0]            col_sel_r;
+  logic       [      DEPTH-1:0]            col_sel_nxt;
+  logic       [      DEPTH-1:0]            row_sel_r;
+  logic       [      DEPTH-1:0]            row_sel_nxt;
 
   // Forward requests and their skid buffer
   logic                                    req_valid_r;
@@ -248,11 +252,11 @@ module qz_rq
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       pick_req[PICK_COL][e] = hit_pending[e] && i_can_rd[bank[e]] && !blk_hit_r[e] && !i_drain
-          && !(col_cand_r.valid && col_cand_r.idx == tag_t'(e));
+          && !col_sel_r[e];
       pick_req[PICK_ROW][e] = pending_r[e] && !hit_eff[e] && !i_drain
           && (bank_open[e] ? i_can_pre[bank[e]] && (!i_bank_has_hit[bank[e]] || urgent[e])
               : i_can_act[bank[e]])
-          && !(row_cand_r.valid && row_cand_r.idx == tag_t'(e));
+          && !row_sel_r[e];
       pick_req[PICK_FWD][e] = valid_r[e] && fwd_r[e] && !fwd_sent_r[e] && i_fwd_ok[fwd_slot_r[e]];
     end
   end
@@ -279,22 +283,28 @@ module qz_rq
   always_comb begin
     col_cand_nxt = '0;
     row_cand_nxt = '0;
+    col_sel_nxt  = '0;
+    row_sel_nxt  = '0;
     if (o_rd_col_cand.valid && !i_rd_col_take) begin
       col_cand_nxt = col_cand_r;
+      col_sel_nxt  = col_sel_r;
     end
     if (o_rd_row_cand.valid && !i_rd_row_take) begin
       row_cand_nxt = row_cand_r;
+      row_sel_nxt  = row_sel_r;
     end
     if (|pick_grant[PICK_COL]) begin
       col_cand_nxt.valid = 1'b1;
       col_cand_nxt.idx   = col_pick;
       col_cand_nxt.addr  = addr_r[col_pick];
+      col_sel_nxt        = pick_grant[PICK_COL];
     end
     if (|pick_grant[PICK_ROW]) begin
       row_cand_nxt.valid = 1'b1;
       row_cand_nxt.cmd   = bank_open[row_pick] ? ROW_PRE : ROW_ACT;
       row_cand_nxt.idx   = row_pick;
       row_cand_nxt.addr  = addr_r[row_pick];
+      row_sel_nxt        = pick_grant[PICK_ROW];
     end
   end
 
@@ -302,16 +312,22 @@ module qz_rq
     if (!i_rst_n) begin
       col_cand_r <= '0;
       row_cand_r <= '0;
+      col_sel_r  <= '0;
+      row_sel_r  <= '0;
     end else begin
       col_cand_r <= col_cand_nxt;
       row_cand_r <= row_cand_nxt;
+      col_sel_r  <= col_sel_nxt;
+      row_sel_r  <= row_sel_nxt;
     end
   end
 
   // Withdraw a candidate that a row command has overtaken, and give its urgency now
   // The bank state is looked up with the address held in the candidate, which
   // is the entry's own address while the entry is pending. This keeps the
-  // per-entry bank lookups off the path into the scheduler.
+  // per-entry bank lookups off the path into the scheduler. The entry flags
+  // are read through a one-hot copy of the index, which fans out far less
+  // than the binary index.
   logic col_cand_open;
   logic row_cand_open;
 
@@ -324,14 +340,14 @@ module qz_rq
 
   always_comb begin
     o_rd_col_cand = col_cand_r;
-    o_rd_col_cand.valid = col_cand_r.valid && pending_r[col_cand_r.idx]
-        && row_hit[col_cand_r.idx] && col_cand_open && !blk_hit_r[col_cand_r.idx] && !i_drain;
-    o_rd_col_cand.urgent = urgent[col_cand_r.idx];
+    o_rd_col_cand.valid = |(col_sel_r & pending_r & row_hit & ~blk_hit_r) && col_cand_open
+        && !i_drain;
+    o_rd_col_cand.urgent = |(col_sel_r & urgent);
     o_rd_row_cand = row_cand_r;
-    o_rd_row_cand.valid  = row_cand_r.valid && pending_r[row_cand_r.idx] && !i_drain
-        && !(row_hit[row_cand_r.idx] && row_cand_open)
+    o_rd_row_cand.valid = |(row_sel_r & pending_r) && !i_drain
+        && !(|(row_sel_r & row_hit) && row_cand_open)
         && (row_cand_r.cmd == ROW_PRE) == row_cand_open;
-    o_rd_row_cand.urgent = urgent[row_cand_r.idx];
+    o_rd_row_cand.urgent = |(row_sel_r & urgent);
   end
 
   // Treat a forwarded line that holds the poison signature as poison, as the
@@ -415,8 +431,9 @@ module qz_rq
     end
   end
 
+  // A free register may take any host line's address, valid or not
   always_ff @(posedge i_clk) begin
-    if (iso_load) begin
+    if (iso_req_free && dec_host) begin
       iso_req_r.addr <= addr_r[dec_tag];
       iso_req_r.src  <= ISO_SRC_HOST;
     end
@@ -427,12 +444,14 @@ module qz_rq
 
   // Return the rest, with poison when still bad
 
-  // DRAM lines have the return port; forwards fill the cycles between them
-  assign skid_pop        = skid_valid && !dec_deliver;
+  // DRAM lines have the return port; forwards fill the cycles between them.
+  // A host line that is read again or waits still holds the port for its
+  // cycle, which keeps the entry lookups of the verdict off the forward load.
+  assign skid_pop        = skid_valid && !dec_host;
   assign ret_valid_nxt   = dec_deliver || skid_pop;
 
   always_comb begin
-    if (dec_deliver) begin
+    if (dec_host) begin
       ret_nxt.tag    = dec_tag;
       ret_nxt.poison = dec_bad;
       ret_nxt.data   = i_dec_line.data;
@@ -451,8 +470,10 @@ module qz_rq
     end
   end
 
+  // Load the return line on an early enable. The verdict only decides
+  // whether it is valid.
   always_ff @(posedge i_clk) begin
-    if (ret_valid_nxt) begin
+    if (dec_host || skid_valid) begin
       ret_r <= ret_nxt;
     end
   end
@@ -495,7 +516,7 @@ module qz_rq
     end
 
     if (i_rd_col_take) begin
-      pending_nxt[col_cand_r.idx] = 1'b0;
+      pending_nxt &= ~col_sel_r;
     end
 
     if (dec_retry) begin
@@ -566,8 +587,20 @@ module qz_rq
 
   // Count DRAM-bound and waiting entries; waiting ones are not DRAM-bound
   logic [QUEUE_CNT_W-1:0] released;
+  logic [QUEUE_CNT_W-1:0] pending_base;
+  logic [QUEUE_CNT_W-1:0] waiting_base;
+  logic                   dec_reread;
+  logic                   dec_hold;
 
   assign released = i_iso_done.valid ? waiting_cnt_r : '0;
+
+  // Add the verdict last, as a select between two sums, because it arrives
+  // late; a retry and a read at once exclude each other
+  assign pending_base = dram_pending_r + QUEUE_CNT_W'(insert && !i_lookup_hit) + released
+      - QUEUE_CNT_W'(i_rd_col_take);
+  assign waiting_base = waiting_cnt_r - released;
+  assign dec_reread = dec_retry || dec_again;
+  assign dec_hold = dec_wait && !dec_again;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -575,10 +608,8 @@ module qz_rq
       waiting_cnt_r  <= '0;
       starved_r      <= 1'b0;
     end else begin
-      dram_pending_r <= dram_pending_r + QUEUE_CNT_W'(insert && !i_lookup_hit)
-          + QUEUE_CNT_W'(dec_retry) + QUEUE_CNT_W'(dec_again) + released
-          - QUEUE_CNT_W'(i_rd_col_take);
-      waiting_cnt_r <= waiting_cnt_r - released + QUEUE_CNT_W'(dec_wait && !dec_again);
+      dram_pending_r <= dec_reread ? pending_base + 1'b1 : pending_base;
+      waiting_cnt_r <= dec_hold ? waiting_base + 1'b1 : waiting_base;
       starved_r <= |(pending_r & urgent);
     end
   end
@@ -619,6 +650,12 @@ module qz_rq
   a_row_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_row_take |-> o_rd_row_cand.valid)
   else $error("row take without a candidate");
+
+  a_sel_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      col_sel_r == (col_cand_r.valid ? DEPTH'(1) << col_cand_r.idx : '0)
+          && row_sel_r == (row_cand_r.valid ? DEPTH'(1) << row_cand_r.idx : '0))
+  else $error("one-hot copy of a candidate index differs from the index");
 
   // Skid buffer
   a_skid_no_overflow :
@@ -682,6 +719,10 @@ module qz_rq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (waiting_r & ~(valid_r & ~pending_r & ~fwd_r)) == '0)
   else $error("waiting flag on a free, pending or forwarded entry");
+
+  a_reread_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dec_retry && dec_again))
+  else $error("retry and second read of one line in the same cycle");
 
   a_waits_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_host |-> waits_r[dec_tag] <= MAX_WAITS)
