@@ -73,6 +73,12 @@ module qz_wq_pick
   col_cand_t                        rmw_cand_nxt;
   row_cand_t                        row_cand_r;
   row_cand_t                        row_cand_nxt;
+  logic      [DEPTH-1:0]            wr_sel_r;
+  logic      [DEPTH-1:0]            wr_sel_nxt;
+  logic      [DEPTH-1:0]            rmw_sel_r;
+  logic      [DEPTH-1:0]            rmw_sel_nxt;
+  logic      [DEPTH-1:0]            row_sel_r;
+  logic      [DEPTH-1:0]            row_sel_nxt;
 
   // Derive the bank conditions of each entry
   always_comb begin
@@ -88,14 +94,13 @@ module qz_wq_pick
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       pick_req[PICK_WR][e] = i_valid[e] && !i_issued[e] && i_complete[e] && !i_busy[e]
-          && hit_eff[e] && i_can_wr[bank[e]] && !i_blk_hit[e]
-          && !(wr_cand_r.valid && wr_cand_r.idx == slot_t'(e));
+          && hit_eff[e] && i_can_wr[bank[e]] && !i_blk_hit[e] && !wr_sel_r[e];
       pick_req[PICK_RMW][e] = i_needs_rmw[e] && hit_eff[e] && i_can_rd[bank[e]] && !i_blk_hit[e]
-          && !(rmw_cand_r.valid && rmw_cand_r.idx == slot_t'(e));
+          && !rmw_sel_r[e];
       pick_req[PICK_ROW][e] = row_need[e] && (i_needs_rmw[e] || i_write_mode)
           && (bank_open[e] ? i_can_pre[bank[e]] && (!i_bank_has_hit[bank[e]]
               || i_aged[e] || i_fwd_pend[e]) : i_can_act[bank[e]])
-          && !(row_cand_r.valid && row_cand_r.idx == slot_t'(e));
+          && !row_sel_r[e];
     end
   end
 
@@ -122,30 +127,39 @@ module qz_wq_pick
     wr_cand_nxt  = '0;
     rmw_cand_nxt = '0;
     row_cand_nxt = '0;
+    wr_sel_nxt   = '0;
+    rmw_sel_nxt  = '0;
+    row_sel_nxt  = '0;
     if (o_wr_col_cand.valid && !i_wr_col_take) begin
       wr_cand_nxt = wr_cand_r;
+      wr_sel_nxt  = wr_sel_r;
     end
     if (o_rmw_col_cand.valid && !i_rmw_col_take) begin
       rmw_cand_nxt = rmw_cand_r;
+      rmw_sel_nxt  = rmw_sel_r;
     end
     if (o_wq_row_cand.valid && !i_wq_row_take) begin
       row_cand_nxt = row_cand_r;
+      row_sel_nxt  = row_sel_r;
     end
     if (|pick_grant[PICK_WR]) begin
       wr_cand_nxt.valid = 1'b1;
       wr_cand_nxt.idx   = wr_pick;
       wr_cand_nxt.addr  = i_entry_addr[wr_pick];
+      wr_sel_nxt        = pick_grant[PICK_WR];
     end
     if (|pick_grant[PICK_RMW]) begin
       rmw_cand_nxt.valid = 1'b1;
       rmw_cand_nxt.idx   = rmw_pick;
       rmw_cand_nxt.addr  = i_entry_addr[rmw_pick];
+      rmw_sel_nxt        = pick_grant[PICK_RMW];
     end
     if (|pick_grant[PICK_ROW]) begin
       row_cand_nxt.valid = 1'b1;
       row_cand_nxt.cmd   = bank_open[row_pick] ? ROW_PRE : ROW_ACT;
       row_cand_nxt.idx   = row_pick;
       row_cand_nxt.addr  = i_entry_addr[row_pick];
+      row_sel_nxt        = pick_grant[PICK_ROW];
     end
   end
 
@@ -154,21 +168,33 @@ module qz_wq_pick
       wr_cand_r  <= '0;
       rmw_cand_r <= '0;
       row_cand_r <= '0;
+      wr_sel_r   <= '0;
+      rmw_sel_r  <= '0;
+      row_sel_r  <= '0;
     end else begin
       wr_cand_r  <= wr_cand_nxt;
       rmw_cand_r <= rmw_cand_nxt;
       row_cand_r <= row_cand_nxt;
+      wr_sel_r   <= wr_sel_nxt;
+      rmw_sel_r  <= rmw_sel_nxt;
+      row_sel_r  <= row_sel_nxt;
     end
   end
 
   // Hold back a candidate that changed since its pick, and give its urgency now
   // The bank state is looked up with the address held in the candidate, which
   // is the entry's own address while the entry is live. This keeps the
-  // per-entry bank lookups off the path into the scheduler.
+  // per-entry bank lookups off the path into the scheduler. The entry flags
+  // are read through a one-hot copy of the index, because a binary index
+  // fans out to every entry and made the candidate checks the longest part
+  // of the path from the queues through the scheduler's row slot.
   logic wr_cand_open;
   logic rmw_cand_open;
   logic row_cand_open;
   logic row_cand_hit;
+  logic wr_cand_ready;
+  logic rmw_cand_ready;
+  logic row_cand_ready;
 
   assign wr_cand_open = i_bank_state[{
     wr_cand_r.addr.rank, wr_cand_r.addr.bg, wr_cand_r.addr.bank
@@ -179,23 +205,24 @@ module qz_wq_pick
   assign row_cand_open = i_bank_state[{
     row_cand_r.addr.rank, row_cand_r.addr.bg, row_cand_r.addr.bank
   }].open;
-  assign row_cand_hit = i_row_hit[row_cand_r.idx] && row_cand_open;
+  assign row_cand_hit = |(row_sel_r & i_row_hit) && row_cand_open;
+
+  // Check the candidate entries
+  assign wr_cand_ready = |(wr_sel_r & i_valid & ~i_issued & i_row_hit & ~i_blk_hit);
+  assign rmw_cand_ready = |(rmw_sel_r & i_needs_rmw & i_row_hit & ~i_blk_hit);
+  assign row_cand_ready = |(row_sel_r & i_valid & ~i_issued & (i_complete | i_needs_rmw)
+      & ({DEPTH{i_write_mode}} | i_needs_rmw));
 
   always_comb begin
     o_wr_col_cand = wr_cand_r;
-    o_wr_col_cand.valid = wr_cand_r.valid && i_valid[wr_cand_r.idx] && !i_issued[wr_cand_r.idx]
-        && !i_wr_cand_busy && i_row_hit[wr_cand_r.idx] && wr_cand_open && !i_blk_hit[wr_cand_r.idx];
-    o_wr_col_cand.urgent = i_aged[wr_cand_r.idx];
+    o_wr_col_cand.valid = wr_cand_ready && !i_wr_cand_busy && wr_cand_open;
+    o_wr_col_cand.urgent = |(wr_sel_r & i_aged);
     o_rmw_col_cand = rmw_cand_r;
-    o_rmw_col_cand.valid = rmw_cand_r.valid && i_needs_rmw[rmw_cand_r.idx]
-        && i_row_hit[rmw_cand_r.idx] && rmw_cand_open && !i_blk_hit[rmw_cand_r.idx];
-    o_rmw_col_cand.urgent = i_fwd_pend[rmw_cand_r.idx];
+    o_rmw_col_cand.valid = rmw_cand_ready && rmw_cand_open;
+    o_rmw_col_cand.urgent = |(rmw_sel_r & i_fwd_pend);
     o_wq_row_cand = row_cand_r;
-    o_wq_row_cand.urgent = i_aged[row_cand_r.idx] || i_fwd_pend[row_cand_r.idx];
-    o_wq_row_cand.valid = row_cand_r.valid && i_valid[row_cand_r.idx]
-        && !i_issued[row_cand_r.idx] && !row_cand_hit
-        && (i_complete[row_cand_r.idx] || i_needs_rmw[row_cand_r.idx])
-        && (i_write_mode || i_needs_rmw[row_cand_r.idx])
+    o_wq_row_cand.urgent = |(row_sel_r & (i_aged | i_fwd_pend));
+    o_wq_row_cand.valid = row_cand_ready && !row_cand_hit
         && (row_cand_r.cmd == ROW_PRE) == row_cand_open;
   end
 
@@ -205,6 +232,13 @@ module qz_wq_pick
 
 `ifndef SYNTHESIS
   // Candidates
+  a_sel_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_sel_r == (wr_cand_r.valid ? DEPTH'(1) << wr_cand_r.idx : '0)
+          && rmw_sel_r == (rmw_cand_r.valid ? DEPTH'(1) << rmw_cand_r.idx : '0)
+          && row_sel_r == (row_cand_r.valid ? DEPTH'(1) << row_cand_r.idx : '0))
+  else $error("one-hot copy of a candidate index differs from the index");
+
   a_wr_cand_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_cand_r.valid |-> i_wr_cand_busy == i_busy[wr_cand_r.idx])
