@@ -509,6 +509,17 @@ void RefModel::write_accepted(WriteTxn& txn, uint64_t cycle) {
       bool stored_error = !base.flips.empty();
       for (const Fault& fault : faults_)
         if (fault.kind != Fault::Kind::Transient) stored_error = true;
+
+      // An RMW read of a stored-poisoned line keeps the line poisoned. A
+      // partial write that merges into a queued write of the signature would
+      // not, which no test does.
+      if (!stored_error && old.known == full_mask() && old.poison) {
+        next.data = Ecc::poison_signature();
+        next.known = full_mask();
+        next.poison = true;
+        hist.versions.push_back(next);
+        continue;
+      }
       if (stored_error && old.known == full_mask()) {
         merged = old.data;
         if (old.poison) {

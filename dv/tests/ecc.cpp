@@ -169,6 +169,14 @@ TB_TEST(ecc_stored_poison) {
   tb.drain();
   tb.check(tb.axi.poison_seen > seen, "stored poison lost after a device mark");
 
+  // A partial write over the poisoned line keeps it poisoned
+  tb.axi.write_bytes(6, line * 64 + 8, {0x5a});
+  tb.drain();
+  const uint64_t before_partial = tb.axi.poison_seen;
+  read_line(tb, 7, line);
+  tb.drain();
+  tb.check(tb.axi.poison_seen > before_partial, "partial write cleared the stored poison");
+
   // A full-line write replaces the poisoned line
   tb.axi.write_line(4, line, tb::random_line(tb.rng));
   tb.drain();
