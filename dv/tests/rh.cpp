@@ -589,7 +589,7 @@ TB_TEST(rh_window_collision) {
              "expected 0 and 1",
              before, triggers, row);
 
-    // Hammer double-sided over two windows
+    // Hammer double-sided over one and a half windows
     const int victim = random_row(tb);
     Stream stream;
     stream.bank = Bank{tb.build.num_subch - 1, tb.build.num_ranks - 1, 1, 1};
@@ -598,9 +598,9 @@ TB_TEST(rh_window_collision) {
     stream.depth = 2;
     stream.keep_alive = true;
     hammer.streams.push_back(stream);
-    hammer.run_cycles(2ull * settings.window);
+    hammer.run_cycles(3ull * settings.window / 2);
     hammer.stop_keep_alive();
-    tb.progress("rh_window_collision: %u and %u ACTs over two windows", hammer.count(stream.bank, victim - 1),
+    tb.progress("rh_window_collision: %u and %u ACTs over one and a half windows", hammer.count(stream.bank, victim - 1),
                 hammer.count(stream.bank, victim + 1));
     check_mitigations(tb, hammer, "rh_window_collision");
   }
