@@ -73,6 +73,7 @@ struct Stream {
   size_t depth = 1;               // reads in flight, each to another row
   size_t next = 0;
   uint64_t not_before = 0;
+  uint64_t gap = 0;  // idle cycles after each finished read
   std::vector<std::pair<tb::ReadPtr, size_t>> pending;
   bool keep_alive = false;  // runs until the others are done
 };
@@ -145,9 +146,11 @@ class Hammer {
   bool service() {
     bool busy = false;
     for (Stream& stream : streams) {
+      const size_t in_flight = stream.pending.size();
       stream.pending.erase(std::remove_if(stream.pending.begin(), stream.pending.end(),
                                           [](const std::pair<tb::ReadPtr, size_t>& read) { return read.first->done; }),
                            stream.pending.end());
+      if (stream.gap && stream.pending.size() < in_flight) stream.not_before = tb_.cycle + stream.gap;
       if (!stream.keep_alive && !stream.pending.empty()) busy = true;
       if (!stream.keep_alive && stream_done(stream)) continue;
       busy = busy || !stream.keep_alive;
@@ -639,11 +642,13 @@ namespace {
 // the start shows. Returns the last cycle at which STATUS.RH_SWEEP read 0, or
 // kNever on a failure.
 uint64_t overflow_until_sweep(tb::Tb& tb, Hammer& hammer, const RhSettings& settings, const Bank& target,
-                                           int base, int rows, const char* name) {
-  // Keep the port busy elsewhere with reads that spread over many rows, so
-  // none of them comes near the trigger point
+                                           int base, int rows, uint64_t gap, const char* name) {
+  // Keep the port busy elsewhere with reads that spread over many rows. The
+  // gap keeps the counters of their bank far below the trigger point, which
+  // dense traffic reaches through collisions in a long run.
   Stream background;
   background.id = 9;
+  background.gap = gap;
   background.bank = Bank{tb.build.num_subch - 1, tb.build.num_ranks - 1, 7, 3};
   for (int k = 0; k < 4096; ++k) background.rows.push_back(random_row(tb));
   background.targets.assign(background.rows.size(), 0);
@@ -731,7 +736,7 @@ TB_TEST(rh_table_overflow) {
   const int base = random_row(tb, 2000, 60000);
   {
     Hammer hammer(tb, settings);
-    if (overflow_until_sweep(tb, hammer, settings, target, base, 24, name) == qz::kNever) return;
+    if (overflow_until_sweep(tb, hammer, settings, target, base, 24, 100, name) == qz::kNever) return;
 
     // Watch the sweep for a while: the bank is activated at its row cycle,
     // a read of it waits, and the background reads go on
@@ -749,7 +754,7 @@ TB_TEST(rh_table_overflow) {
     tb.check(swept >= watch / row_cycle / 2, "%s: only %llu ACTs in the swept bank in %llu cycles", name,
              static_cast<unsigned long long>(swept), static_cast<unsigned long long>(watch));
     tb.check(!held->done, "%s: a read of the swept bank finished during the sweep", name);
-    tb.check(tb.axi.reads_done - reads_before >= 20, "%s: only %llu reads of other banks during the sweep", name,
+    tb.check(tb.axi.reads_done - reads_before >= 10, "%s: only %llu reads of other banks during the sweep", name,
              static_cast<unsigned long long>(tb.axi.reads_done - reads_before));
     tb.check(tb.reg_read(QZ_DMC_STATUS) & QZ_DMC_STATUS_RH_SWEEP_MASK, "%s: STATUS.RH_SWEEP fell during the sweep",
              name);
@@ -780,7 +785,7 @@ TB_TEST(rh_table_overflow_long) {
   const Bank target{0, 0, 4, 1};
   const int base = random_row(tb, 2000, 60000);
   Hammer hammer(tb, settings);
-  const uint64_t before = overflow_until_sweep(tb, hammer, settings, target, base, 64, name);
+  const uint64_t before = overflow_until_sweep(tb, hammer, settings, target, base, 64, 1000, name);
   if (before == qz::kNever) return;
   const uint32_t mitigations_at_start = mitigations(tb, target.subch);
   tb::ReadPtr held = read_line(tb, 2, line_at(tb, target.subch, target.rank, target.bg, target.bank, base, 0));
