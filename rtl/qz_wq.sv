@@ -136,6 +136,10 @@ module qz_wq
 
   // Per-entry conditions
   logic       [      DEPTH-1:0] full;
+  logic       [      DEPTH-1:0] full_r;
+  logic       [      DEPTH-1:0] full_nxt;
+  logic       [      DEPTH-1:0] merge_full;
+  logic                         line_full;
   logic       [      DEPTH-1:0] complete;
   logic       [      DEPTH-1:0] needs_rmw;
   logic       [      DEPTH-1:0] aged;
@@ -221,7 +225,7 @@ module qz_wq
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       bank[e] = {addr_r[e].rank, addr_r[e].bg, addr_r[e].bank};
-      full[e] = &strb_r[e];
+      full[e] = full_r[e];
       complete[e] = full[e] || filled_r[e];
       needs_rmw[e] = valid_r[e] && !issued_r[e] && !complete[e] && !rmw_out_r[e] && !rmw_wait_r[e];
       aged[e] = wait_r[e] > i_sched_cfg.write_age_cap;
@@ -467,7 +471,7 @@ module qz_wq
     // Merge strobes; a full line no longer carries the old line's poison
     if (wr_merge) begin
       strb_nxt[wr_open_slot] = strb_r[wr_open_slot] | i_wr_line.strb;
-      if (&strb_nxt[wr_open_slot]) begin
+      if (merge_full[wr_open_slot]) begin
         poison_nxt[wr_open_slot] = 1'b0;
       end
     end
@@ -542,9 +546,28 @@ module qz_wq
     end
   end
 
+  // Keep the AND of each entry's strobes in a flop, because it leads every
+  // WR and row candidate check into the scheduler. The full flag of a merge
+  // is formed for every entry ahead of the line match, so only the slot
+  // select waits on the match.
+  always_comb begin
+    line_full = &i_wr_line.strb;
+    for (int e = 0; e < DEPTH; e++) begin
+      merge_full[e] = &(strb_r[e] | i_wr_line.strb);
+    end
+    full_nxt = full_r;
+    if (wr_alloc) begin
+      full_nxt[free_slot] = line_full;
+    end
+    if (wr_merge) begin
+      full_nxt[wr_open_slot] = merge_full[wr_open_slot];
+    end
+  end
+
   // Strobes and line address are written when a slot opens
   always_ff @(posedge i_clk) begin
     strb_r <= strb_nxt;
+    full_r <= full_nxt;
     if (wr_alloc) begin
       addr_r[free_slot] <= i_wr_line.addr;
     end
@@ -624,6 +647,12 @@ module qz_wq
   );
 
 `ifndef SYNTHESIS
+  for (genvar e = 0; e < DEPTH; e++) begin : g_full_assert
+    a_full_strobes :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[e] |-> full_r[e] == &strb_r[e])
+    else $error("registered full flag differs from the strobes");
+  end
+
   // Handshakes
   a_wr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
