@@ -10,8 +10,8 @@ the row-hammer tracker and the ADR drain with power-down was reviewed in the
 same way before its RTL, which added E1 to E17. Each row below gives the failing case in short, its severity,
 the fix taken into the design or the specification, and the test or run that
 covers it. A test named in the last column is in the test plan (the testbench
-README); where it does not exist yet, or cannot run because its unit is not
-built, the row says so.
+README), and every test and run named there passes in ``make test`` unless
+the row says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -61,7 +61,9 @@ built, the row says so.
      - high
      - A recent-aggressor table with exact counts takes over for rows that
        have triggered. W is sized for twice the peak ACTs per window.
-     - Not built. Planned test ``rh_double_sided_long``.
+     - Tracker unit testbench (``make test-rh``), victim limit checked on
+       every ACT. Top-level tests ``rh_double_sided_long`` and
+       ``rh_many_sided``, checked by the device model.
    * - R5
      - A read marked to forward from write entry E waits for the RAM read port
        while E is freed and reused for another line, and the forward returns
@@ -78,7 +80,8 @@ built, the row says so.
      - high
      - Drain mode runs pending and newly triggered neighbor refreshes first on
        a held bank, and the drain bound counts them.
-     - Not built. Planned test ``adr_during_mitigation``.
+     - Top-level test ``adr_during_mitigation``, with the drain bound printed
+       beside the measured drain.
    * - R7
      - A stuck device disturbs one beat of a sparse line, the error aliases to
        a single-bit syndrome of another device, and wrong data returns as
@@ -86,8 +89,8 @@ built, the row says so.
      - high
      - A corrected line in a rank without a mark is provisional and is
        verified by the isolation test before release.
-     - Not built. Until the recovery engine exists, corrected lines are
-       released at once (known issue). Planned test ``r7_alias_stuck_device``.
+     - Top-level test ``r7_alias_stuck_device``: no aliased line returns as
+       OKAY and the stuck device ends marked.
    * - R8
      - A device dies, an acknowledged partial write's RMW read fails during
        another line's isolation, the write is dropped, and after the mark the
@@ -96,8 +99,10 @@ built, the row says so.
      - Reads that fail during an isolation wait and read again. Full-strobe
        entries are always written. An RMW line still uncorrectable is written
        poisoned with the host bytes.
-     - Poisoned RMW: top-level test ``ecc_stored_poison``. Isolation part not
-       built.
+     - Top-level tests ``ecc_stored_poison`` (poisoned RMW),
+       ``dead_device_random`` and ``two_failing_lines`` (reads that wait
+       during an isolation recover), and the write-queue testbench's
+       isolation cases.
    * - R9
      - A row takes almost the threshold of ACTs before and after a window
        reset, so its neighbors see nearly twice the threshold.
@@ -105,7 +110,10 @@ built, the row says so.
      - Counters keep the previous window's count, the estimate is the sum, and
        the window is at least tREFW. The device model tracks periodic refresh
        per bank.
-     - Not built. Planned test ``rh_window_straddle``.
+     - Top-level tests ``rh_window_straddle`` and ``rh_window_collision``,
+       with the device model's refresh window shortened as the test plan
+       says. Tracker unit testbench, tests ``window_roll`` and
+       ``epoch_wrap``.
    * - R10
      - A reset in mid-traffic leaves read data in flight that is matched to
        the first new read. After a power loss the ranks are in self-refresh
@@ -114,9 +122,9 @@ built, the row says so.
      - AXI stays not ready until enable. Enable waits for PHY init complete.
        Read data with no read outstanding is dropped. The resume start mode
        sends SRX and waits tXS.
-     - Top-level tests ``reset_mid_traffic`` and ``start_first_cycle``. The
-       resume start mode is covered by the scheduler testbench only. A
-       top-level resume test needs the ADR drain and is not written.
+     - Top-level tests ``reset_mid_traffic``, ``start_first_cycle`` and
+       ``adr_resume`` (ADR, power loss, resume start mode, journal read
+       back).
    * - R11
      - With a tag waiting for its predecessor to finish and a registered flag,
        a single-ID sequential stream returns a line every other cycle.
@@ -132,8 +140,8 @@ built, the row says so.
      - Isolation first blocks the line and waits for its issued writes, then
        reads the line again and takes the verdict and saved data only from
        that read.
-     - Not built. Rule in the specification (ECC, isolation). Planned test
-       ``iso_write_race``.
+     - Top-level test ``iso_write_race``. Host ordering model, with its
+       counterexample run that removes the wait for issued writes.
    * - D2
      - One stuck cell gives a corrected line, the pattern test fails in that
        device only, the device is marked, and erasure decoding later turns a
@@ -141,9 +149,8 @@ built, the row says so.
      - high
      - A pattern test that fails only at the corrected bit logs a hard
        single-bit fault and releases the data without a mark.
-     - Rule in the specification. Top-level test ``ecc_case_a`` runs now and
-       checks that both lines read back correctly and no mark is set. The
-       isolation part is not built.
+     - Top-level test ``ecc_case_a``: a hard single-bit fault record, no
+       mark, and a later single-bit error in another device corrected.
    * - D3
      - A line stored poisoned by a check-bit pattern loses the pattern when a
        device of its rank is marked later, and erasure decoding returns wrong
@@ -161,8 +168,8 @@ built, the row says so.
      - Isolation finishes in drain mode and the RMW read is repeated with
        erasure decoding, inside the drain bound. Scrub entries without host
        bytes are discarded.
-     - Not built. Rule in the specification (ADR). Planned test
-       ``adr_dead_device_rmw``.
+     - Top-level test ``adr_dead_device_rmw``: both writes read back after
+       resume.
    * - D5
      - Once more than 16 rows reach the threshold, each eviction from the
        recent-aggressor table triggers the next, the bank stays held and an
@@ -171,8 +178,9 @@ built, the row says so.
      - On overflow the evicted row's bank is refreshed row by row without
        triggering, then its counters and table entries are cleared, inside the
        drain bound.
-     - Not built. Rule in the specification (row-hammer tracker). Planned test
-       ``rh_table_overflow``.
+     - Top-level test ``rh_table_overflow``. Tracker unit testbench, test
+       ``table_overflow``. ``rh_table_overflow_long`` (outside CI) measured a
+       whole sweep of 1.21 million cycles.
    * - D6
      - A slot whose RMW read is outstanding is completed by a host write,
        written and freed, reused by another line, and the late RMW data fills
@@ -227,9 +235,9 @@ built, the row says so.
      - The reorder pick is made one cycle ahead with a parallel-prefix round
        robin, issued commands reach the timing counters from registers, and
        the timing arithmetic and per-entry bank lookups left the pick path.
-     - ``make synth-unit`` for ``qz_rob``, ``qz_fe`` and ``qz_sched``, and
-       ``make synth-large``, which still misses by 12.4 ps on one
-       reorder-buffer path (a known issue).
+     - ``make synth-unit UNIT=qz_rob`` now meets the clock with 153.2 ps to
+       spare. The whole build still misses on other paths (known issue,
+       ``syn/README.rst``).
    * - E1
      - Line L is stored poisoned. A partial write to L merges over the
        signature after a clean RMW read, is written as normal data, and the
@@ -238,14 +246,15 @@ built, the row says so.
      - An RMW read that returns a stored-poisoned line poisons its entry, which
        is written as the signature with a stored-poison record and forwards
        poison.
-     - Planned test ``ecc_stored_poison`` (partial write to a poisoned line).
+     - Top-level test ``ecc_stored_poison`` (partial write over a poisoned
+       line reads back as poison).
    * - E2
      - A dead device aliases to a single-bit correction of a device with a
        stuck cell. The pattern test fails both devices and the miscorrected
        data is written back and released as verified.
      - high
      - Several failing devices store the poison signature whatever step 2 gave.
-     - Recovery unit testbench, two failing devices.
+     - Recovery unit testbench (``make test-recovery``), two failing devices.
    * - E3
      - A reset during the pattern steps leaves all zeros in the line, a valid
        codeword, so the line later reads as zero data with OKAY.
@@ -253,21 +262,23 @@ built, the row says so.
      - The pattern pair is data 0 with check byte 0x03 and its complement, each
        with a nonzero even-weight syndrome in every beat, checked against H by
        ``make test``.
-     - Parity-check matrix proof. Planned reset-during-isolation test.
+     - Parity-check matrix proof (``make test``). Top-level test
+       ``reset_states`` (reset during an isolation).
    * - E4
      - ADR during the resume start-up, after the first SRX and before RUNNING,
        raises o_adr_done at once with a rank out of self-refresh.
      - high
      - The shortcut for a controller that has not started applies only before
        its first command. After an SRX the drain waits T_XS and sends SRE.
-     - Planned test ``adr_special``.
+     - Top-level test ``adr_special``.
    * - E5
      - Four host ACTs in four cycles each reach the threshold while the trigger
        queue shows five free places, because no verdict is out yet, and the
        queue overflows.
      - high
      - The free places are counted less the ACTs whose verdict is pending.
-     - Tracker unit testbench, queue assertion.
+     - Tracker unit testbench, tests ``queue_pressure`` and ``cascade``, with
+       the queue assertion.
    * - E6
      - Rows 8 and 4096 share both hashes. Once row 8 is in the table, row 4096
        starts above the threshold and never triggers under the wording "brings
@@ -276,34 +287,38 @@ built, the row says so.
      - A row not in the table triggers on any ACT after which its estimate is
        at least the threshold. h1 is the top nine row bits, so the hash pair is
        one-to-one.
-     - Tracker unit testbench. Planned test ``rh_decoy_flood``.
+     - Tracker unit testbench, test ``collisions``. Top-level test
+       ``rh_decoy_flood``.
    * - E7
      - RH_THRESHOLD of 1 to 3 makes every neighbor refresh trigger more than it
        clears, so mitigation never ends and an ADR drain never finishes.
      - medium
      - Small values act as a minimum, now 24 with the trigger margin of V7.
-     - Tracker unit testbench.
+     - Tracker unit testbench, test ``low_threshold``.
    * - E8
      - Pending sweeps of several banks make the drain far longer than the one
        sweep that the bound counted.
      - high
      - The drain finishes every running and pending sweep and the bound counts
        them all, with 32 per rank as the worst case.
-     - Planned test ``adr_during_mitigation``.
+     - Top-level test ``adr_during_mitigation``. The drain bound of the
+       reference model counts every pending sweep.
    * - E9
      - A sweep takes 65,536 times T_RAS + T_RP plus the refreshes of the rank,
        not 65,536 times T_RC.
      - medium
      - The specification gives the sweep duration with both terms and the
        refresh stretch.
-     - Planned test ``rh_table_overflow`` (measured sweep time).
+     - ``rh_table_overflow_long`` (outside CI) measured the sweep at 1.21
+       million cycles.
    * - E10
      - The drain bound depends on the PHY read latency, which no register
        gives, and a drain can owe an isolation for every RMW read.
      - medium
      - The bound takes the PHY read latency as a property of the PHY and counts
        the running, the queued and one isolation per RMW read.
-     - Planned test ``adr_full_queue``.
+     - Top-level test ``adr_full_queue``, which prints the bound and its
+       terms.
    * - E11
      - A registered PRE of the tracker whose bank a forced REFab closed is
        never taken and the bank stays held.
@@ -311,7 +326,7 @@ built, the row says so.
      - Every requester forms its request again from the bank table each cycle,
        dropping a PRE of a closed bank and turning a column request back into
        an ACT.
-     - Scheduler testbench. Tracker unit testbench.
+     - Scheduler testbench (``make test-sched``) and tracker unit testbench.
    * - E12
      - Software marks device 1 during an isolation's pattern steps, and the
        isolation then marks device 3 over it.
@@ -324,7 +339,8 @@ built, the row says so.
        normal and erasure decoding and releases an aliased correction.
      - medium
      - The mark is sampled with the first data cycle and kept for the line.
-     - PHY-interface testbench. Planned test ``mark_in_flight``.
+     - PHY-interface testbench (``make test-phy-if``). Top-level test
+       ``mark_in_flight``.
    * - E14
      - A line with a hard single-bit fault needs an isolation on every read, so
        a few such lines keep the isolation queue full and reads behind them get
@@ -332,26 +348,29 @@ built, the row says so.
      - medium
      - A table of the last 16 hard single-bit faults per subchannel releases a
        matching correction at once.
-     - Planned test ``ecc_case_a``.
+     - Top-level test ``ecc_case_a`` (one isolation, then the known hard
+       fault is released at once).
    * - E15
      - A reset between the SRE of two ranks leaves one rank in self-refresh and
        one awake, and neither start mode is legal.
      - medium
      - CTRL.AWAKE_RANKS names the ranks that get no SRX in the resume mode.
-     - Planned test ``adr_special``.
+     - Top-level test ``adr_special``. Scheduler testbench, resume start with
+       awake ranks.
    * - E16
      - RH_WINDOW equal to tREFW lets a victim see more than the threshold when
        refreshes are postponed and pulled in.
      - low
      - RH_WINDOW must be at least tREFW plus (POSTPONE + PULLIN) times T_REFI.
        The reset value meets it.
-     - Specification only.
+     - Specification only. The reset value of ``RH_WINDOW`` meets the rule.
    * - E17
      - A reset clears the tracker while the DRAM keeps its rows, so a row can
        take almost twice the threshold across the reset.
      - low
      - The limit is specified to hold from tREFW after the tracker starts.
-     - Specification only. The device model starts its victim counts at enable.
+     - Specification only. Top-level tests that reset in mid-traffic keep
+       their traffic away from rows near the threshold.
    * - V7
      - A row at the threshold waits in the trigger queue while the queued
        refreshes of its neighbors activate it, or its bank waits for a sweep
