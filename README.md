@@ -108,7 +108,7 @@ installed by `make test` into a virtual environment in `build/`.
 | ADR drain of full write queues, one bank per subchannel | within the bound | 2,595 of 24,663 cycles | 2,656 of 17,671 cycles | `make test` (`adr_full_queue`) |
 | Neighbor-refresh cost, random traffic at the default threshold | 3% at most | 0.000% (0 refreshes in 25,000 cycles) | 0.000% | `make test` (`perf_rh_cost`) |
 | First 5,000 cycles after enable with writes queued, data-bus efficiency from running | no pull-in while work waits | 67.7%, no pull-in | 80.5%, no pull-in | `make test` (`startup_refresh`) |
-| Top-level test runs | all pass | 279 passed, 0 failed (both builds, both harness builds) | | `make test` (`test-top`, `test-top-verilator`) |
+| Top-level test runs | all pass | 280 passed, 0 failed (both builds, both harness builds) | | `make test` (`test-top`, `test-top-verilator`) |
 | Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | -333.6 ps, 654,873 cells | -291.3 ps, 280,667 cells | `make synth-large`, `make synth-small` |
 | Same runs, synthesis estimate with layout effects | 0 ps or more | +74 ps | +16 ps | `make synth-large`, `make synth-small` |
 | Write queue laid out to routing, setup and hold slack (before the latest write-queue changes) | 0 ps or more | +291.9 ps and +18.3 ps | | `make pnr PNR_UNIT=qz_wq` |
