@@ -71,43 +71,33 @@ test-sched:
 test-phy-if:
 	$(call SIM_RUN,dv/unit/ecc/tb_qz_phy_if.f,tb_qz_phy_if,$(SEED),qz_phy_if)
 
-# Recovery engine unit testbench, one run per seed, each from a random start state
-RECOVERY_SEEDS ?= 1 2 3 4
-
-test-recovery:
-	@mkdir -p $(BUILD)/recovery
+# Unit testbench run once per seed, each from a random start state, with the
+# results added up: $(1) name, $(2) file list, $(3) top, $(4) unit, $(5) seeds
+define SEEDED_RUN
+	@mkdir -p $(BUILD)/$(1)
 	@passed=0; failed=0; \
-	for seed in $(RECOVERY_SEEDS); do \
-	  log=$(BUILD)/recovery/seed_$$seed.log; \
-	  echo "test-recovery: seed $$seed"; \
-	  { $(call SIM_RUN,dv/unit/recovery/tb_qz_recovery.f,tb_qz_recovery,$$seed,qz_recovery) \
-	    +seed=$$seed; echo $$? >$$log.status; } 2>&1 | tee $$log; \
+	for seed in $(5); do \
+	  log=$(BUILD)/$(1)/seed_$$seed.log; \
+	  echo "test-$(1): seed $$seed"; \
+	  { $(call SIM_RUN,$(2),$(3),$$seed,$(4)) +seed=$$seed; echo $$? >$$log.status; } 2>&1 | \
+	    tee $$log | grep -E '^(test |ERROR|[0-9]+ passed)'; \
 	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
 	  [ -n "$$line" ] || line="0 passed, 1 failed"; \
 	  seed_passed=$${line%% passed*}; seed_failed=$${line#*, }; seed_failed=$${seed_failed%% failed*}; \
 	  [ "$$(cat $$log.status)" = 0 ] || [ $$seed_failed -ne 0 ] || seed_failed=1; \
 	  passed=$$((passed + seed_passed)); failed=$$((failed + seed_failed)); \
 	done; \
-	echo "test-recovery: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	echo "test-$(1): $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+endef
 
-# Tracker unit testbench, one run per seed, each from a random start state
+RECOVERY_SEEDS ?= 1 2 3 4
 RH_SEEDS ?= 1 2 3
 
+test-recovery:
+	$(call SEEDED_RUN,recovery,dv/unit/recovery/tb_qz_recovery.f,tb_qz_recovery,qz_recovery,$(RECOVERY_SEEDS))
+
 test-rh:
-	@mkdir -p $(BUILD)/rh
-	@passed=0; failed=0; \
-	for seed in $(RH_SEEDS); do \
-	  log=$(BUILD)/rh/seed_$$seed.log; \
-	  echo "test-rh: seed $$seed"; \
-	  { $(call SIM_RUN,dv/unit/rh/tb_qz_rh.f,tb_qz_rh,$$seed,qz_rh); echo $$? >$$log.status; } 2>&1 | \
-	    tee $$log | grep -E '^(test |ERROR|KNOWN|[0-9]+ known)'; \
-	  line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
-	  [ -n "$$line" ] || line="0 passed, 1 failed"; \
-	  seed_passed=$${line%% passed*}; seed_failed=$${line#*, }; seed_failed=$${seed_failed%% failed*}; \
-	  [ "$$(cat $$log.status)" = 0 ] || [ $$seed_failed -ne 0 ] || seed_failed=1; \
-	  passed=$$((passed + seed_passed)); failed=$$((failed + seed_failed)); \
-	done; \
-	echo "test-rh: $$passed passed, $$failed failed"; [ $$failed -eq 0 ]
+	$(call SEEDED_RUN,rh,dv/unit/rh/tb_qz_rh.f,tb_qz_rh,qz_rh,$(RH_SEEDS))
 
 # Top-level tests on both builds, with the harness built by the simulator and
 # by Verilator, which also serves line and branch coverage
