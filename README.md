@@ -136,5 +136,6 @@ million cycles.
 | Reference model after an isolation | The reference model keeps a line's injected flips after an isolation has rewritten the line, so a test must not flip a repaired line again. No test does. |
 | Light isolation load in `random_all` | The full-feature random test sees one to three isolations per subchannel, and its scrub walk never reaches the rows that carry its traffic. |
 | Repeated logic | The candidate checks of the read queue and of the write-queue picks, the isolation request registers of both queues and the scrubber, and the record buffers of the log merge and the error log repeat each other's code. They are candidates for shared modules. |
+| CI time | A clean run of `make lint elab test mutants` took 38.5 minutes of wall time on an 8-core machine, above the half hour that CI aims at. Most of it is the two harness builds and the mutant rows with top-level tests. |
 | Coverage, formal proofs, equivalence of netlists, gate-level test | Not run. The harness builds with Verilator for line and branch coverage, but no coverage target or threshold exists. |
 | Layout | Only the write queue was laid out, before the latest write-queue changes. The whole design (over 40,000 cells) has not been laid out at reduced size or unit by unit. |
