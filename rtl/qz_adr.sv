@@ -17,7 +17,7 @@ module qz_adr #(
     // Drain of each subchannel
     input  logic                 i_fe_wr_idle,
     input  logic [NUM_SUBCH-1:0] i_wq_empty,
-    input  logic [NUM_SUBCH-1:0] i_phy_wr_idle,
+    input  logic [NUM_SUBCH-1:0] i_phy_idle,
     input  logic [NUM_SUBCH-1:0] i_rec_idle,
     input  logic [NUM_SUBCH-1:0] i_rh_idle,
     input  logic [NUM_SUBCH-1:0] i_sr_done,
@@ -99,7 +99,7 @@ module qz_adr #(
   // Drain-idle of each subchannel. The state must hold for DRAIN_SETTLE
   // cycles, because a read that leaves the PHY interface just before can still
   // bring an isolation request to the recovery engine a few cycles later.
-  assign idle_now = {NUM_SUBCH{i_fe_wr_idle}} & i_wq_empty & i_phy_wr_idle & i_rec_idle & i_rh_idle;
+  assign idle_now = {NUM_SUBCH{i_fe_wr_idle}} & i_wq_empty & i_phy_idle & i_rec_idle & i_rh_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

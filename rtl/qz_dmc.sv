@@ -145,7 +145,7 @@ module qz_dmc
   logic [NUM_SUBCH-1:0] drain_idle;
   logic [NUM_SUBCH-1:0] sr_done;
   logic [NUM_SUBCH-1:0] wq_empty;
-  logic [NUM_SUBCH-1:0] phy_wr_idle;
+  logic [NUM_SUBCH-1:0] phy_idle;
   logic [NUM_SUBCH-1:0] rec_idle;
   logic [NUM_SUBCH-1:0] rh_idle;
 
@@ -236,7 +236,7 @@ module qz_dmc
       .o_stop_accept(adr_stop_accept),
       .i_fe_wr_idle (fe_wr_idle),
       .i_wq_empty   (wq_empty),
-      .i_phy_wr_idle(phy_wr_idle),
+      .i_phy_idle   (phy_idle),
       .i_rec_idle   (rec_idle),
       .i_rh_idle    (rh_idle),
       .i_sr_done    (sr_done),
@@ -340,7 +340,7 @@ module qz_dmc
         .i_drain_idle      (drain_idle[subch]),
         .o_sr_done         (sr_done[subch]),
         .o_wq_empty        (wq_empty[subch]),
-        .o_phy_wr_idle     (phy_wr_idle[subch]),
+        .o_phy_idle        (phy_idle[subch]),
         .o_rec_idle        (rec_idle[subch]),
         .o_rh_idle         (rh_idle[subch]),
         .o_running         (subch_running[subch]),

@@ -28,7 +28,7 @@ module qz_subch
     input  logic i_drain_idle,
     output logic o_sr_done,
     output logic o_wq_empty,
-    output logic o_phy_wr_idle,
+    output logic o_phy_idle,
     output logic o_rec_idle,
     output logic o_rh_idle,
 
@@ -518,7 +518,7 @@ module qz_subch
   end
 
   assign o_wq_empty = wq_empty;
-  assign o_phy_wr_idle = phy_idle;
+  assign o_phy_idle = phy_idle;
   assign o_idle = rq_empty && wq_empty && phy_idle;
 
 `ifndef SYNTHESIS
