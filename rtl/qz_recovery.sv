@@ -27,6 +27,9 @@ module qz_recovery
     input  logic     i_scrub_req_valid,
     input  iso_req_t i_scrub_req,
     output logic     o_scrub_req_ready,
+    output logic     o_rmw_req_refused,
+    output logic     o_host_req_refused,
+    output logic     o_scrub_req_refused,
 
     // Scheduler
     output aux_row_t    o_rec_row,
@@ -90,6 +93,7 @@ module qz_recovery
   logic        [   NUM_PORTS-1:0] req_match;
   logic        [   NUM_PORTS-1:0] req_grant;
   logic        [   NUM_PORTS-1:0] req_ready;
+  logic        [   NUM_PORTS-1:0] req_refused;
   logic                           grant_any;
   iso_entry_t                     grant_entry;
   logic                           run_merge;
@@ -204,6 +208,13 @@ module qz_recovery
   assign queue_empty = queue_valid_r == '0;
   assign queue_full = queue_valid_r == '1;
   assign push = grant_any && !queue_full && !(i_drain && grant_entry.scrub);
+
+  // Tell each port when its taken request was neither queued nor merged
+  assign req_refused = push ? '0 : req_grant;
+
+  assign o_rmw_req_refused = req_refused[0];
+  assign o_host_req_refused = req_refused[1];
+  assign o_scrub_req_refused = req_refused[2];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -590,6 +601,9 @@ module qz_recovery
 
 `ifndef SYNTHESIS
   logic marked_r;
+  logic queue_duplicate;
+  iso_entry_t queue_prev_r[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] queue_valid_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || pop) begin
@@ -599,13 +613,70 @@ module qz_recovery
     end
   end
 
-  a_queue_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !queue_full)
-  else $error("isolation queue overflow");
+  // Keep the queue of the previous cycle
+  always_ff @(posedge i_clk) begin
+    queue_prev_r       <= queue_r;
+    queue_valid_prev_r <= i_rst_n ? queue_valid_r : '0;
+  end
 
-  a_pop_not_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> !queue_empty)
-  else $error("isolation started from an empty queue");
+  // Find whether each request line of the previous cycle is now queued or
+  // running, and whether the blocked line was queued in the previous cycle
+  dram_addr_t [NUM_PORTS-1:0] req_addr_prev_r;
+  logic [NUM_PORTS-1:0] prev_req_pending;
+  logic blk_was_queued;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      req_addr_prev_r[p] <= req[p].addr;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      prev_req_pending[p] = step_r != STEP_IDLE && run_r.addr == req_addr_prev_r[p];
+      for (int q = 0; q < QUEUE_DEPTH; q++) begin
+        prev_req_pending[p] |= queue_valid_r[q] && queue_r[q].addr == req_addr_prev_r[p];
+      end
+    end
+    blk_was_queued = 1'b0;
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      blk_was_queued |= queue_valid_prev_r[q] && queue_prev_r[q].addr == run_r.addr;
+    end
+  end
+
+  // Find two queue entries of one line, or an entry of the running line
+  always_comb begin
+    queue_duplicate = 1'b0;
+    for (int q = 0; q < QUEUE_DEPTH; q++) begin
+      for (int other = q + 1; other < QUEUE_DEPTH; other++) begin
+        queue_duplicate |= queue_valid_r[q] && queue_valid_r[other] &&
+            queue_r[q].addr == queue_r[other].addr;
+      end
+      queue_duplicate |= queue_valid_r[q] && o_blk.valid && queue_r[q].addr == run_r.addr;
+    end
+  end
+
+  a_queue_lines_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !queue_duplicate)
+  else $error("isolation queue holds a line twice, or the line that runs");
+
+  // A refused request leaves no isolation of its line behind, and a request
+  // that is not refused is queued or merged
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    a_refused_not_queued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) req_refused[p] |=> !prev_req_pending[p])
+    else $error("refused isolation request of port %0d queued", p);
+
+    a_taken_queued :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     req_valid[p] && req_ready[p] && !req_refused[p] |=> prev_req_pending[p])
+    else $error("isolation request of port %0d taken and lost", p);
+  end
+
+  a_start_of_queued_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   $rose(o_blk.valid) |-> blk_was_queued)
+  else $error("isolation started for a line that was not queued");
 
   a_one_outstanding_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) taken |-> !rd_wait_r)
@@ -621,9 +692,21 @@ module qz_recovery
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rec_col_take |-> o_rec_col.valid)
   else $error("column take without a request");
 
-  a_one_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_rec_row.valid && o_rec_col.valid))
-  else $error("row and column request at once");
+  // A request follows the bank table: a column command on the open row, an
+  // ACT to a closed bank, a PRE to a bank open on another row
+  a_col_request_on_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rec_col.valid && line_bank == $past(line_bank) |->
+                   line_bank.open && line_bank.row == o_rec_col.addr.row)
+  else $error("column request to a bank that is not open on its row");
+
+  a_row_request_needed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rec_row.valid && line_bank == $past(line_bank) |->
+                   (o_rec_row.cmd == ROW_ACT && !line_bank.open) ||
+                   (o_rec_row.cmd == ROW_PRE && line_bank.open &&
+                    line_bank.row != o_rec_row.addr.row))
+  else $error("row request that its bank does not need");
 
   a_request_under_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

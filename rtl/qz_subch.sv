@@ -172,6 +172,12 @@ module qz_subch
   logic scrub_iso_valid;
   logic scrub_iso_ready;
   iso_req_t scrub_iso;
+  // Refused isolation requests, for the re-read rule of the queues
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic host_iso_refused;
+  logic rmw_iso_refused;
+  logic scrub_iso_refused;
+  /* verilator lint_on UNUSEDSIGNAL */
   line_bcast_t blk;
   line_bcast_t iso_done;
   logic iso_busy;
@@ -444,6 +450,9 @@ module qz_subch
       .i_scrub_req_valid(scrub_iso_valid),
       .i_scrub_req      (scrub_iso),
       .o_scrub_req_ready(scrub_iso_ready),
+      .o_rmw_req_refused  (rmw_iso_refused),
+      .o_host_req_refused (host_iso_refused),
+      .o_scrub_req_refused(scrub_iso_refused),
       .o_rec_row        (rec_row),
       .i_rec_row_take   (rec_row_take),
       .o_rec_col        (rec_col),

@@ -94,6 +94,7 @@ module tb_qz_recovery;
   logic          [   NUM_PORTS-1:0] req_valid;
   iso_req_t      [   NUM_PORTS-1:0] req;
   logic          [   NUM_PORTS-1:0] req_ready;
+  logic          [   NUM_PORTS-1:0] req_refused;
   aux_row_t                         rec_row;
   logic                             row_take;
   aux_col_t                         rec_col;
@@ -176,6 +177,7 @@ module tb_qz_recovery;
   int                               result_count     [         8];
   int                               merges;
   int                               drops;
+  int                               refusals         [         2];
   int                               isolations;
 
   qz_recovery #(
@@ -197,6 +199,9 @@ module tb_qz_recovery;
       .i_scrub_req_valid(req_valid[2]),
       .i_scrub_req      (req[2]),
       .o_scrub_req_ready(req_ready[2]),
+      .o_rmw_req_refused  (req_refused[0]),
+      .o_host_req_refused (req_refused[1]),
+      .o_scrub_req_refused(req_refused[2]),
       .o_rec_row        (rec_row),
       .i_rec_row_take   (row_take),
       .o_rec_col        (rec_col),
@@ -737,6 +742,8 @@ module tb_qz_recovery;
         end
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
+        bit refuse;
+        refuse = 1'b0;
         if (req_valid[p] && req_ready[p]) begin
           if (match[p]) begin
             merges++;
@@ -747,6 +754,8 @@ module tb_qz_recovery;
               model_q.push_back('{addr: req[p].addr, scrub: p == 2});
             end else begin
               drops++;
+              refuse = 1'b1;
+              refusals[int'(model_q.size() < QUEUE_DEPTH)]++;
             end
           end
         end else if (req_valid[p] && !match[p] && !merged_new) begin
@@ -754,6 +763,8 @@ module tb_qz_recovery;
         end else if (req_valid[p] && match[p]) begin
           record(1'b0, $sformatf("request on port %0d for a queued line refused", p));
         end
+        record(req_refused[p] == refuse, $sformatf(
+               "port %0d refused %0b, model %0b", p, req_refused[p], refuse));
       end
     end else begin
       blk_prev = 1'b0;
@@ -1225,6 +1236,7 @@ module tb_qz_recovery;
     soft_mark_device = 0;
     merges           = 0;
     drops            = 0;
+    refusals         = '{0, 0};
     isolations       = 0;
     for (int i = 0; i < 8; i++) begin
       result_count[i] = 0;
@@ -1282,6 +1294,9 @@ module tb_qz_recovery;
       record(result_count[r] != 0, $sformatf("no isolation with result %0d", r));
     end
     record(merges != 0, "no request was merged");
+    $display("refused: %0d with the queue full, %0d scrub requests in the drain", refusals[0],
+             refusals[1]);
+    record(refusals[0] != 0 && refusals[1] != 0, "a kind of refusal was never seen");
     if (failed != 0) begin
       finish_run();
     end
