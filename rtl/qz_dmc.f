@@ -3,6 +3,7 @@ rtl/qz_ecc_pkg.sv
 rtl/qz_sync.sv
 rtl/qz_ram_1r1w.sv
 rtl/qz_ram_sp.sv
+rtl/qz_rec_buf.sv
 rtl/qz_regs_log.sv
 rtl/qz_regs_count.sv
 rtl/qz_regs.sv

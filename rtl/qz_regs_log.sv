@@ -29,13 +29,12 @@ module qz_regs_log
 );
 
   localparam int LOG_DEPTH = 16;
-  localparam int PTR_W = $clog2(LOG_DEPTH);
-  localparam int CNT_W = PTR_W + 1;
+  localparam int CNT_W = $clog2(LOG_DEPTH) + 1;
+  localparam int DROP_W = $clog2(LOG_INPUTS + 1);
   localparam int SUBCH_W = 1;
   localparam int LOST_W = 8;
   localparam int LOST_SUM_W = LOST_IN_W + 2;
   localparam int ERR_COUNT_W = 32;
-  localparam logic [CNT_W-1:0] DEPTH_CNT = CNT_W'(LOG_DEPTH);
   localparam logic [LOST_W-1:0] LOST_MAX = '1;
 
   typedef struct packed {
@@ -43,22 +42,14 @@ module qz_regs_log
     log_rec_t           rec;
   } log_entry_t;
 
-  log_entry_t                                                  mem_r      [LOG_DEPTH];
-  logic       [     PTR_W-1:0]                                 wr_ptr_r;
-  logic       [     PTR_W-1:0]                                 wr_ptr_nxt;
-  logic       [     PTR_W-1:0]                                 rd_ptr_r;
-  logic       [     PTR_W-1:0]                                 rd_ptr_nxt;
-  logic       [     CNT_W-1:0]                                 count_r;
-  logic       [     CNT_W-1:0]                                 count_nxt;
+  log_entry_t [LOG_INPUTS-1:0]                                 entries;
+  log_entry_t                                                  head_entry;
+  logic                                                        head_valid;
+  logic       [     CNT_W-1:0]                                 count;
+  logic       [    DROP_W-1:0]                                 dropped;
   logic       [    LOST_W-1:0]                                 lost_r;
   logic       [    LOST_W-1:0]                                 lost_nxt;
-  logic                                                        pop;
-  logic       [     CNT_W-1:0]                                 space;
-  logic       [     CNT_W-1:0]                                 accepted;
-  logic       [     CNT_W-1:0]                                 dropped;
   logic       [LOST_SUM_W-1:0]                                 merge_lost;
-  logic       [LOG_INPUTS-1:0]                                 push;
-  logic       [LOG_INPUTS-1:0][    PTR_W-1:0]                  push_slot;
   logic       [LOG_INPUTS-1:0][NUM_RANKS-1:0]                  ce_hit;
   logic       [LOG_INPUTS-1:0][NUM_RANKS-1:0]                  ue_hit;
   logic       [ NUM_SUBCH-1:0][NUM_RANKS-1:0][            1:0] ce_inc;
@@ -67,26 +58,28 @@ module qz_regs_log
   logic       [ NUM_SUBCH-1:0][NUM_RANKS-1:0][ERR_COUNT_W-1:0] ue_count_r;
   log_entry_t                                                  head;
 
-  assign pop = i_pop && (count_r != '0);
-
-  // Accept records in subchannel order while there is room
+  // Store records in subchannel order while there is room
   always_comb begin
-    space    = DEPTH_CNT - count_r + CNT_W'(pop);
-    accepted = '0;
-    dropped  = '0;
     for (int s = 0; s < LOG_INPUTS; s++) begin
-      push[s]      = 1'b0;
-      push_slot[s] = wr_ptr_r + PTR_W'(accepted);
-      if (i_log_valid[s]) begin
-        if (accepted < space) begin
-          push[s]  = 1'b1;
-          accepted = accepted + 1'b1;
-        end else begin
-          dropped = dropped + 1'b1;
-        end
-      end
+      entries[s] = '{subch: SUBCH_W'(s / 2), rec: i_log_rec[s]};
     end
   end
+
+  qz_rec_buf #(
+      .WIDTH ($bits(log_entry_t)),
+      .DEPTH (LOG_DEPTH),
+      .INPUTS(LOG_INPUTS)
+  ) u_buf (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (i_log_valid),
+      .i_entry  (entries),
+      .o_dropped(dropped),
+      .i_pop    (i_pop),
+      .o_valid  (head_valid),
+      .o_head   (head_entry),
+      .o_count  (count)
+  );
 
   // Add the records that the merge buffers lost
   always_comb begin
@@ -96,11 +89,8 @@ module qz_regs_log
     end
   end
 
-  // Advance pointers and count
+  // Count lost records, saturating
   always_comb begin
-    wr_ptr_nxt = wr_ptr_r + PTR_W'(accepted);
-    rd_ptr_nxt = rd_ptr_r + PTR_W'(pop);
-    count_nxt  = count_r + accepted - CNT_W'(pop);
     if (32'(lost_r) + 32'(dropped) + 32'(merge_lost) > 32'(LOST_MAX)) begin
       lost_nxt = LOST_MAX;
     end else begin
@@ -110,24 +100,9 @@ module qz_regs_log
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wr_ptr_r <= '0;
-      rd_ptr_r <= '0;
-      count_r  <= '0;
-      lost_r   <= '0;
+      lost_r <= '0;
     end else begin
-      wr_ptr_r <= wr_ptr_nxt;
-      rd_ptr_r <= rd_ptr_nxt;
-      count_r  <= count_nxt;
-      lost_r   <= lost_nxt;
-    end
-  end
-
-  // Store records
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < LOG_INPUTS; s++) begin
-      if (push[s]) begin
-        mem_r[push_slot[s]] <= '{subch: SUBCH_W'(s / 2), rec: i_log_rec[s]};
-      end
+      lost_r <= lost_nxt;
     end
   end
 
@@ -204,7 +179,7 @@ module qz_regs_log
   assign o_overflow_event = (dropped != '0) || (merge_lost != '0);
 
   // Format the oldest record
-  assign head = (count_r != '0) ? mem_r[rd_ptr_r] : '0;
+  assign head = head_valid ? head_entry : '0;
 
   always_comb begin
     o_head_data0        = '0;
@@ -222,46 +197,27 @@ module qz_regs_log
     o_head_data1[26:21] = head.rec.col;
   end
 
-  assign o_count    = count_r;
+  assign o_count    = count;
   assign o_lost     = lost_r;
   assign o_ce_count = ce_count_r;
   assign o_ue_count = ue_count_r;
 
 `ifndef SYNTHESIS
-  a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= DEPTH_CNT)
-  else $error("error log count out of range");
+  // Count every lost record, at the log and in the merge buffers
+  longint lost_total;
 
-  a_no_overflow :
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_total <= 0;
+    end else begin
+      lost_total <= lost_total + longint'(dropped) + longint'(merge_lost);
+    end
+  end
+
+  a_lost_saturates :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(count_r) + 32'(accepted) - 32'(pop) <= LOG_DEPTH)
-  else $error("error log written past its depth");
-
-  a_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> count_r != '0)
-  else $error("error log popped while empty");
-
-  a_nothing_lost :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(accepted) + 32'(dropped) == 32'($countones(
-      i_log_valid
-  )))
-  else $error("error log record neither stored nor counted as lost");
-
-  a_drop_only_when_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dropped != '0 |-> count_nxt == DEPTH_CNT)
-  else $error("error log record dropped with room left");
-
-  a_lost_monotonic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lost_nxt >= lost_r)
-  else $error("lost-record count went down");
-
-  a_lost_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    merge_lost != '0 && lost_r != LOST_MAX |=> lost_r > $past(
-      lost_r
-  ))
-  else $error("record lost in a merge buffer not counted");
+    32'(lost_r) == ((lost_total > longint'(LOST_MAX)) ? 32'(LOST_MAX) : 32'(lost_total)))
+  else $error("lost-record count %0d, records lost %0d", lost_r, lost_total);
 
   for (genvar s = 0; s < LOG_INPUTS; s++) begin : g_kind_check
     a_record_kind :
