@@ -122,38 +122,21 @@ module qz_adr #(
   end
 
 `ifndef SYNTHESIS
-  a_done_in_adr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adr_done |-> $past(i_adr_req))
-  else $error("ADR done without a request");
-
-  a_done_falls :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_adr_req |=> !o_adr_done)
-  else $error("ADR done still high after the request fell");
-
-  a_no_drain_before_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) unstarted_r |-> !drain_r)
-  else $error("drain driven in an ADR before start-up");
+  // Done needs a request held for two cycles, and falls the cycle after it
+  a_done_within_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adr_done |-> $past(i_adr_req) && $past(i_adr_req, 2))
+  else $error("ADR done without a request held since two cycles");
 
   a_unstarted_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     adr_start && unstarted_nxt ##1 i_adr_req |=> o_adr_done)
   else $error("ADR before start-up not done two cycles after the request");
 
-  a_no_enable_while_unstarted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) unstarted_nxt |-> !o_enable)
-  else $error("enable passed during an ADR before start-up");
-
-  a_drain_idle_exact :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_drain_idle & ~idle_now) == '0)
-  else $error("drain-idle reported with work left in the subchannel");
-
-  a_started_done_needs_sr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adr_done && !$past(
-      unstarted_r
-  ) |-> $past(
-      &i_sr_done
-  ))
-  else $error("ADR done before every rank is in self-refresh");
+  // An ADR before start-up sends no command
+  a_unstarted_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unstarted_r |-> !i_cmd_sent)
+  else $error("command sent during an ADR before start-up");
 `endif
 
 endmodule

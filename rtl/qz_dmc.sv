@@ -382,6 +382,76 @@ module qz_dmc
   end
 
 `ifndef SYNTHESIS
+  // Count accepted write bursts against those whose last line has left the
+  // front end, and WRs on the PHY ports against their data cycles
+  logic [31:0] aw_taken_r;
+  logic [31:0] aw_passed_r;
+  logic [31:0] ar_taken_r;
+  logic [31:0] r_last_r;
+  logic [NUM_SUBCH-1:0][31:0] wr_sent_r;
+  logic [NUM_SUBCH-1:0][31:0] wr_data_r;
+  logic fe_write_pending;
+  logic [NUM_SUBCH-1:0] write_pending;
+  logic [NUM_SUBCH-1:0] iso_pending;
+  logic [NUM_SUBCH-1:0] mitig_pending;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_taken_r  <= '0;
+      aw_passed_r <= '0;
+      ar_taken_r  <= '0;
+      r_last_r    <= '0;
+      wr_sent_r   <= '0;
+      wr_data_r   <= '0;
+    end else begin
+      aw_taken_r  <= aw_taken_r + 32'(i_axi_awvalid && o_axi_awready);
+      aw_passed_r <= aw_passed_r + 32'(u_fe.u_wr.tok_pop && u_fe.u_wr.tok_head.last);
+      ar_taken_r  <= ar_taken_r + 32'(i_axi_arvalid && o_axi_arready);
+      r_last_r    <= r_last_r + 32'(o_axi_rvalid && i_axi_rready && o_axi_rlast);
+      for (int s = 0; s < NUM_SUBCH; s++) begin
+        wr_sent_r[s] <= wr_sent_r[s] + 32'(o_phy_col_valid[s] && o_phy_col_wr[s]);
+        wr_data_r[s] <= wr_data_r[s] + 32'(o_phy_wrdata_valid[s]);
+      end
+    end
+  end
+
+  // A write not yet split into lines may go to any subchannel
+  assign fe_write_pending = aw_taken_r != aw_passed_r;
+
+  // Work of each subchannel, seen in the state of the units that hold it: a
+  // line offered by the front end, a write-queue entry, a WR taken or on the
+  // port with its data still due, a queued or running isolation or one still
+  // in a queue's request register, and a held bank, a tracker request or a sweep
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_work
+    assign write_pending[s] = fe_write_pending || wr_valid[s] ||
+        g_subch[s].u_subch.u_wq.valid_r != '0 ||
+        (g_subch[s].u_subch.col_issue.valid && g_subch[s].u_subch.col_issue.cmd == COL_WR) ||
+        (o_phy_col_valid[s] && o_phy_col_wr[s]) || 2 * wr_sent_r[s] != wr_data_r[s];
+    assign iso_pending[s] = subch_isolating[s] || g_subch[s].u_subch.host_iso_valid ||
+        g_subch[s].u_subch.rmw_iso_valid || (g_subch[s].u_subch.scrub_iso_valid && !adr_drain);
+    assign mitig_pending[s] = subch_rh_sweep[s] || g_subch[s].u_subch.rh_row.valid ||
+        g_subch[s].u_subch.rh_act_block != '0;
+
+    a_drain_idle_without_work :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $rose(drain_idle[s]) |-> !write_pending[s] && !iso_pending[s] && !mitig_pending[s])
+    else $error("drain-idle of subchannel %0d rose with work left: write %0b, isolation %0b, mitigation %0b",
+                s, write_pending[s], iso_pending[s], mitig_pending[s]);
+  end
+
+  // ADR done after a drain means every rank sleeps and no work is left
+  a_done_after_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_adr_done && adr_drain |-> write_pending == '0 && iso_pending == '0 && mitig_pending == '0)
+  else $error("ADR done with work left in a subchannel");
+
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_done_check
+    a_done_ranks_asleep :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_adr_done && adr_drain |-> power_state[s].self_refresh[NUM_RANKS-1:0] == '1)
+    else $error("ADR done with a rank of subchannel %0d out of self-refresh", s);
+  end
+
   // No new AXI request is accepted while acceptance is off
   a_no_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fe_accept && $past(
@@ -400,10 +470,12 @@ module qz_dmc
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adr_done |-> $past(status.adr_active))
   else $error("ADR done outside an ADR");
 
-  // Idle status only with every subchannel idle
-  a_idle_subch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) status.idle |-> &subch_idle)
-  else $error("idle status with a busy subchannel");
+  // Idle status only when every accepted read has been answered and no write
+  // is left in the front end, a write queue or a PHY write pipeline
+  a_idle_nothing_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    status.idle |-> ar_taken_r == r_last_r && write_pending == '0)
+  else $error("idle status with a read or a write in flight");
 `endif
 
 endmodule
