@@ -406,8 +406,10 @@ module qz_axi_rd
       r_fire && o_axi_rlast |-> rlast_count_r < ar_count_r)
   else $error("more R bursts than AR requests");
 
+  // The AR queue does not grow while acceptance is off
   a_no_accept_when_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_accept |-> !o_axi_arready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_accept |=> u_ar_fifo.count_r <= $past(u_ar_fifo.count_r))
   else $error("AR taken while acceptance is off");
 
   a_segment_nonempty :

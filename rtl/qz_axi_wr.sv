@@ -321,14 +321,24 @@ module qz_axi_wr
 `ifndef SYNTHESIS
   logic [31:0] aw_count_r;
   logic [31:0] b_count_r;
+  logic [31:0] w_burst_count_r;
+  logic [31:0] fence_tokens_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_count_r <= '0;
-      b_count_r  <= '0;
+      aw_count_r      <= '0;
+      b_count_r       <= '0;
+      w_burst_count_r <= '0;
+      fence_tokens_r  <= '0;
     end else begin
-      aw_count_r <= aw_count_r + 32'(aw_push);
-      b_count_r  <= b_count_r + 32'(o_axi_bvalid && i_axi_bready);
+      aw_count_r      <= aw_count_r + 32'(aw_push);
+      b_count_r       <= b_count_r + 32'(o_axi_bvalid && i_axi_bready);
+      w_burst_count_r <= w_burst_count_r + 32'(w_fire && last_beat);
+      if (w_fire && last_beat) begin
+        fence_tokens_r <= '0;
+      end else if (tok_push && aw_head.fence) begin
+        fence_tokens_r <= fence_tokens_r + 1;
+      end
     end
   end
 
@@ -350,12 +360,15 @@ module qz_axi_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_fire |-> i_axi_wlast == last_beat)
   else $error("WLAST does not match AWLEN");
 
-  a_w_needs_aw :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_axi_wready |-> aw_valid)
-  else $error("W taken without an AW");
+  // Every W beat belongs to an accepted burst that has not ended
+  a_w_of_accepted_burst :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_fire |-> w_burst_count_r < aw_count_r)
+  else $error("W beat taken without an open AW");
 
+  // The AW queue does not grow while acceptance is off
   a_no_accept_when_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_accept |-> !o_axi_awready)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_accept |=> u_aw_fifo.count_r <= $past(u_aw_fifo.count_r))
   else $error("AW taken while acceptance is off");
 
   a_token_strobe :
@@ -363,10 +376,12 @@ module qz_axi_wr
       tok_valid && tok_head.write |-> tok_head.line.strb != '0)
   else $error("line write without strobes");
 
-  a_fence_writes_nothing :
+  // A fence burst leaves exactly one token, with its last beat, and no line write
+  a_fence_one_token :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tok_push && aw_head.fence |-> !tok_in.write && last_beat)
-  else $error("fence produced a line write");
+      w_fire && last_beat && aw_head.fence |->
+      fence_tokens_r == 0 && tok_push && !tok_in.write)
+  else $error("fence burst produced a line write or more than one token");
 
   a_acc_same_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

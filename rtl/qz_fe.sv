@@ -286,14 +286,36 @@ module qz_fe
           !o_axi_rvalid)
   else $error("AXI handshake possible during reset");
 
-  a_idle_means_no_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_idle |-> o_wr_valid == '0)
-  else $error("write path idle while offering a line");
+  // Count accepted bursts against those whose last line has left the write
+  // path, and against the R bursts handed out
+  logic [31:0] aw_taken_r;
+  logic [31:0] aw_passed_r;
+  logic [31:0] ar_taken_r;
+  logic [31:0] r_last_r;
 
-  a_rd_idle_means_no_read :
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_taken_r  <= '0;
+      aw_passed_r <= '0;
+      ar_taken_r  <= '0;
+      r_last_r    <= '0;
+    end else begin
+      aw_taken_r  <= aw_taken_r + 32'(i_axi_awvalid && o_axi_awready);
+      aw_passed_r <= aw_passed_r + 32'(u_wr.tok_pop && u_wr.tok_head.last);
+      ar_taken_r  <= ar_taken_r + 32'(i_axi_arvalid && o_axi_arready);
+      r_last_r    <= r_last_r + 32'(o_axi_rvalid && i_axi_rready && o_axi_rlast);
+    end
+  end
+
+  a_wr_idle_all_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_idle |-> o_rd_valid == '0 && !o_axi_rvalid)
-  else $error("read path idle while a read is pending");
+      o_wr_idle |-> aw_taken_r == aw_passed_r)
+  else $error("write path idle with an accepted write still in it");
+
+  a_rd_idle_all_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_rd_idle |-> ar_taken_r == r_last_r)
+  else $error("read path idle with an accepted read not answered");
 `endif
 
 endmodule

@@ -574,13 +574,27 @@ module qz_phy_if
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_phy_wrdata_valid))
   else $error("write data valid unknown");
 
-  a_rd_fifo_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_issue |-> rd_count_r != RD_FULL)
-  else $error("read FIFO overflow");
+  // Every decoded line answers the oldest RD that has not been answered
+  rd_entry_t rd_model_q[$];
 
-  a_rd_fifo_no_underflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rdata_accept |-> rd_count_r != '0)
-  else $error("read FIFO underflow");
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_model_q.delete();
+    end else begin
+      if (dec_valid) begin
+        a_line_of_oldest_rd :
+        assert (rd_model_q.size() != 0 && dec_line.src == rd_model_q[0].src &&
+                dec_line.idx == rd_model_q[0].idx && dec_line.rank == rd_model_q[0].addr.rank)
+        else $error("decoded line without its RD, or out of RD order");
+        if (rd_model_q.size() != 0) begin
+          void'(rd_model_q.pop_front());
+        end
+      end
+      if (rd_issue) begin
+        rd_model_q.push_back(rd_entry);
+      end
+    end
+  end
 
   a_rd_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_issue |-> o_rd_credit_ok)

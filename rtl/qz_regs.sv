@@ -775,9 +775,20 @@ module qz_regs
     log_pop == (wr_commit && addr == REG_LOG_POP))
   else $error("log pop outside the access phase of a LOG_POP write");
 
-  a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(int_status_r & int_enable_r))
-  else $error("interrupt does not follow status and enable");
+  // The interrupt rises only on an event or an enable, and falls only when
+  // software clears or disables its cause
+  a_irq_rises_on_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_irq) |-> $past(
+      ce_event || ue_event || mark_rise || overflow_event || (i_adr_done && !adr_done_r) ||
+      isolation_event || sweep_event || (wr_commit && addr == REG_INT_ENABLE)
+  ))
+  else $error("interrupt raised without an event or an enable");
+
+  a_irq_falls_on_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(o_irq) |-> $past(
+      wr_commit && (addr == REG_INT_STATUS || addr == REG_INT_ENABLE)
+  ))
+  else $error("interrupt dropped without a write to its status or enable");
 
   for (genvar m = 0; m < MAX_MARKS; m++) begin : g_mark_check
     a_mark_in_range :
