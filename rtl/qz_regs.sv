@@ -182,6 +182,8 @@ module qz_regs
   logic        [      APB_DATA_W-1:0]                      prdata_nxt;
   logic                                                    pslverr_r;
   logic                                                    pslverr_nxt;
+  logic        [                 1:0]                      log_read_r;
+  logic        [                 1:0]                      log_read_nxt;
   logic                                                    enable_r;
   logic                                                    ctrl_start_mode_r;
   start_mode_e                                             start_mode_r;
@@ -403,8 +405,7 @@ module qz_regs
           rd_value[23:16] = log_lost;
         end
         REG_LOG_POP: rd_value = '0;
-        REG_LOG_DATA0: rd_value = log_head_data0;
-        REG_LOG_DATA1: rd_value = log_head_data1;
+        REG_LOG_DATA0, REG_LOG_DATA1: ;
         REG_RH_SWEEP_COUNT: rd_value = rh_sweep_count;
         default: addr_hit = 1'b0;
       endcase
@@ -422,12 +423,18 @@ module qz_regs
     end
   end
 
-  // Sample read data and the error in the setup phase
+  // Sample read data and the error in the setup phase. The log data is
+  // selected in the access phase instead, from a decode registered here, so
+  // that the address never reaches the log entries in one cycle.
   always_comb begin
-    prdata_nxt  = prdata_r;
-    pslverr_nxt = pslverr_r;
+    prdata_nxt   = prdata_r;
+    pslverr_nxt  = pslverr_r;
+    log_read_nxt = log_read_r;
     if (setup) begin
       prdata_nxt = (addr_hit && !i_apb_pwrite) ? rd_value : '0;
+      log_read_nxt = {
+        !i_apb_pwrite && addr == REG_LOG_DATA1, !i_apb_pwrite && addr == REG_LOG_DATA0
+      };
       pslverr_nxt = !addr_hit ||
           (i_apb_pwrite && addr_locked && enable_r) ||
           (i_apb_pwrite && addr == REG_DEV_MARK && mark_bad);
@@ -446,8 +453,17 @@ module qz_regs
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log_read_r <= '0;
+    end else begin
+      log_read_r <= log_read_nxt;
+    end
+  end
+
   assign o_apb_pready  = live_r;
-  assign o_apb_prdata  = prdata_r;
+  assign o_apb_prdata  = prdata_r | (log_read_r[0] ? log_head_data0 : '0) |
+      (log_read_r[1] ? log_head_data1 : '0);
   assign o_apb_pslverr = pslverr_r;
 
   // Control and configuration registers
