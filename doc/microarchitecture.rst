@@ -298,8 +298,36 @@ line, and queues the rest in a four-entry FIFO. A request whose line is queued
 or running is taken at once. Of the other requests, the one of highest
 priority is taken in each cycle, and it is queued if the FIFO has room and
 dropped otherwise. In its release cycle the running line no longer merges, so
-a read that starts to wait in that cycle gets an isolation of its own. The
-engine runs one isolation at a time as a sequence of steps, each of which
+a read that starts to wait in that cycle gets an isolation of its own.
+
+A request that is taken but neither queued nor merged is refused. Each port
+has a refused output for this, which is high in the cycle of the take, beside
+the port's ready:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Port
+     - High when
+   * - ``o_rmw_req_refused``
+     - ``qz_wq``
+     - the request is taken with the FIFO full
+   * - ``o_host_req_refused``
+     - ``qz_rq``
+     - the request is taken with the FIFO full
+   * - ``o_scrub_req_refused``
+     - ``qz_scrub``
+     - the request is taken with the FIFO full, or in drain mode
+
+A refused line is neither queued nor running in the next cycle, so no
+isolation follows from that request. A refusal with a full FIFO can fall in a
+release cycle, in which ``iso_done`` is also high. That ``iso_done`` belongs to
+an isolation that started before the refusal, and the four queued lines still
+give at least one more ``iso_done`` after it. A scrub request refused in drain
+mode has no isolation to wait for.
+
+The engine runs one isolation at a time as a sequence of steps, each of which
 issues one command pair or waits:
 
 .. list-table::
@@ -513,12 +541,16 @@ it that the front end holds no write and its own write queue, PHY write
 pipeline, recovery engine and tracker are idle.
 
 The front end holds no write when its AW queue and line buffer are empty
-(``o_wr_idle``). For the PHY write pipeline ``qz_adr`` takes the PHY
-interface's ``phy_idle``, which also waits for reads in flight. The
-subchannel's drain-idle must then hold for eight cycles (``DRAIN_SETTLE``),
-so that an uncorrectable read that has just left the PHY interface reaches
-the recovery engine with its isolation request before the SRE sequence
-starts. ``qz_adr``
+(``o_wr_idle``). For the PHY write pipeline ``qz_adr`` takes the subchannel's
+``o_phy_idle``, the PHY interface's idle, which also waits for reads in
+flight. The subchannel's drain-idle must then hold for eight cycles
+(``DRAIN_SETTLE``), so that an uncorrectable read that has just left the PHY
+interface reaches the recovery engine with its isolation request before the
+SRE sequence starts. Drain-idle must never rise while a write, an isolation
+or a neighbor refresh or sweep of the subchannel is pending anywhere, in the
+front end, a queue's isolation request register or a held bank of the
+tracker included, and ``qz_dmc`` asserts this against the state of those
+units. ``qz_adr``
 decides at the rising edge of the synchronized request whether the controller
 has started, which it has once any command is on the PHY ports or a write was
 accepted. An ADR before that start holds the enable to the subchannels low
@@ -534,3 +566,10 @@ Log merge
 four-entry buffer, and offers one per cycle to the log after the record of
 ``qz_phy_if``, which has no buffer. The log takes two records per subchannel
 per cycle.
+
+The buffer is ``qz_rec_buf``, which the error log in ``qz_regs_log`` also uses
+with 16 entries and the log's pop. It stores the records of one cycle in input
+order while it has room, a pop of the same cycle included, and reports the
+rest as lost. ``qz_regs`` decodes a read of ``LOG_DATA0`` or ``LOG_DATA1`` in
+the setup phase and selects the head record in the access phase, so no APB
+input reaches the log entries in one cycle.
