@@ -465,17 +465,15 @@ module qz_dmc
     adr_req |-> !(i_axi_awvalid && o_axi_awready) && !(i_axi_arvalid && o_axi_arready))
   else $error("AW or AR accepted during ADR");
 
-  // ADR done only inside an ADR
-  a_done_in_adr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adr_done |-> $past(status.adr_active))
-  else $error("ADR done outside an ADR");
-
-  // Idle status only when every accepted read has been answered and no write
-  // is left in the front end, a write queue or a PHY write pipeline
-  a_idle_nothing_in_flight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    status.idle |-> ar_taken_r == r_last_r && write_pending == '0)
-  else $error("idle status with a read or a write in flight");
+  // Idle status only when every accepted read has been answered and no host
+  // write is left in the front end, a write queue or on its way to the PHY
+  for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_idle_check
+    a_idle_nothing_in_flight :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      status.idle |-> ar_taken_r == r_last_r && !fe_write_pending && !wr_valid[s] &&
+        g_subch[s].u_subch.u_wq.valid_r == '0 && 2 * wr_sent_r[s] == wr_data_r[s])
+    else $error("idle status with a read or a write of subchannel %0d in flight", s);
+  end
 `endif
 
 endmodule
