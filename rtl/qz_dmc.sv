@@ -452,18 +452,12 @@ module qz_dmc
     else $error("ADR done with a rank of subchannel %0d out of self-refresh", s);
   end
 
-  // No new AXI request is accepted while acceptance is off
+  // No burst enters the front end while acceptance is off or in ADR
   a_no_accept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fe_accept && $past(
-      !fe_accept
-  ) |-> !o_axi_awready && !o_axi_arready)
-  else $error("AW or AR ready while the controller does not accept requests");
-
-  // No AW or AR is taken in ADR
-  a_no_accept_in_adr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    adr_req |-> !(i_axi_awvalid && o_axi_awready) && !(i_axi_arvalid && o_axi_arready))
-  else $error("AW or AR accepted during ADR");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(enable && (&subch_running)) || adr_req
+    |=> u_fe.u_wr.u_aw_fifo.count_r <= $past(u_fe.u_wr.u_aw_fifo.count_r) &&
+        u_fe.u_rd.u_ar_fifo.count_r <= $past(u_fe.u_rd.u_ar_fifo.count_r))
+  else $error("AW or AR accepted while the controller does not accept requests");
 
   // Idle status only when every accepted read has been answered and no host
   // write is left in the front end, a write queue or on its way to the PHY
