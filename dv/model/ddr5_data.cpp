@@ -118,10 +118,21 @@ bool Ddr5Model::written(const Ddr5Loc& loc) const {
 
 void Ddr5Model::erase_data() { impl_->data.clear(); }
 
+uint32_t Ddr5Model::reads_of(const Ddr5Loc& loc) const {
+  check_loc(loc, config_.num_ranks);
+  auto it = impl_->read_counts.find(Impl::key(loc));
+  return it == impl_->read_counts.end() ? 0 : it->second;
+}
+
+void Ddr5Model::clear_read_counts() { impl_->read_counts.clear(); }
+
 // Read path with faults
 void Ddr5Model::read_faulted(const Ddr5Loc& loc, bool consume, uint64_t beats[kDdr5BeatsPerBurst]) {
   read_raw(loc, beats);
   uint32_t key = Impl::key(loc);
+  if (consume) {
+    ++impl_->read_counts[key];
+  }
 
   // Apply stuck cells
   auto range = impl_->stuck_cells.equal_range(key);

@@ -292,6 +292,10 @@ class Ddr5Model {
   bool written(const Ddr5Loc& loc) const;
   void erase_data();
 
+  // RD commands that reached loc since the last clear_read_counts()
+  uint32_t reads_of(const Ddr5Loc& loc) const;
+  void clear_read_counts();
+
   // Pattern of a never-written location: the low 40 bits of
   // splitmix64(seed ^ (subchannel << 60) ^ (key << 4) ^ beat), with
   // key = rank << 27 | bg << 24 | bank << 22 | row << 6 | col.

@@ -119,6 +119,7 @@ struct Ddr5Model::Impl {
 
   // Stored bursts by location key
   std::unordered_map<uint32_t, Ddr5Burst> data;
+  std::unordered_map<uint32_t, uint32_t> read_counts;
 
   // Faults
   std::vector<Ddr5Transient> transients;
