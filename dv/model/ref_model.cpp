@@ -57,6 +57,17 @@ DramAddr map_line(const Build& build, uint64_t line, bool bg_hash) {
   return dram;
 }
 
+uint64_t line_of(const Build& build, const DramAddr& dram, bool bg_hash) {
+  const uint64_t bg = static_cast<uint64_t>(bg_hash ? dram.bg ^ (dram.row & 7) : dram.bg);
+  const uint64_t row = static_cast<uint64_t>(dram.row);
+  const uint64_t bank = static_cast<uint64_t>(dram.bank);
+  const uint64_t col = static_cast<uint64_t>(dram.col);
+  if (build.num_subch == 2)
+    return static_cast<uint64_t>(dram.subch) | (bg << 1) | (bank << 4) | (col << 6) |
+           (static_cast<uint64_t>(dram.rank) << 12) | (row << 13);
+  return bg | (bank << 3) | (col << 5) | (row << 11);
+}
+
 // Burst address arithmetic
 
 std::vector<BeatLanes> burst_beats(uint64_t addr, int len, int size, Burst burst, int data_bytes) {
@@ -426,6 +437,122 @@ LineOutcome RefModel::expect_line(uint64_t line) {
   for (const Version& version : hist.versions)
     if (version.acked_cycle != kNever) newest = &version;
   return outcome(line, *newest, false);
+}
+
+// Recovery of one host read
+
+RecoveryReads RefModel::recovery_reads(uint64_t line) const {
+  RecoveryReads cost;
+  if (line_decerr(line)) return cost;
+  auto found = lines_.find(line);
+  Version stored{};
+  if (found == lines_.end()) {
+    stored.data.fill(0);
+  } else {
+    for (const Version& version : found->second.versions)
+      if (version.acked_cycle != kNever) stored = version;
+  }
+  std::array<uint64_t, kBeatsPerLine> raw;
+  ecc_.encode_line(stored.data, raw);
+  std::array<uint64_t, kBeatsPerLine> held = raw;
+  apply_faults(line, stored, held, false);
+  std::array<uint64_t, kBeatsPerLine> first = raw;
+  apply_faults(line, stored, first, true);
+
+  // Failing devices of the pattern test, from the stuck faults
+  const DramAddr dram = map_line(build_, line, bg_hash_);
+  unsigned failing = 0;
+  for (const Fault& fault : faults_) {
+    if (fault.kind != Fault::Kind::Stuck) continue;
+    const bool hit = fault.whole_rank ? (fault.subch == dram.subch && fault.rank == dram.rank) : fault.line == line;
+    if (!hit || fault.beat_mask == 0) continue;
+    for (int device = 0; device < kDevices; ++device)
+      if ((fault.bit_mask >> (8 * device)) & 0xff) failing |= 1u << device;
+  }
+
+  int mark = mark_of(line);
+  bool verified = false;
+  bool known_hard = false;
+  LineData data;
+  for (int pass = 0; pass < 4; ++pass) {
+    // First read, and the retry of an uncorrectable one
+    ++cost.host;
+    Ecc::Verdict verdict = ecc_.decode_line(pass == 0 ? first : held, mark, data);
+    if (verdict == Ecc::Verdict::Uncorrectable) {
+      ++cost.host;
+      verdict = ecc_.decode_line(held, mark, data);
+    }
+    if (verdict == Ecc::Verdict::Clean) break;
+    if (verdict == Ecc::Verdict::Corrected) {
+      ++cost.corrected_host;
+      if (mark >= 0 || verified || known_hard) break;
+    }
+
+    // The isolation reads the line, and runs the pattern test unless it is clean
+    ++cost.isolations;
+    ++cost.isolation;
+    LineData saved_data;
+    const Ecc::Verdict step2 = ecc_.decode_line(held, -1, saved_data);
+    if (step2 == Ecc::Verdict::Corrected) ++cost.corrected_isolation;
+    if (verdict == Ecc::Verdict::Uncorrectable) cost.poison = true;
+    if (step2 == Ecc::Verdict::Clean) {
+      verified = true;
+      continue;
+    }
+    cost.isolation += 2;
+
+    // Write-back of the classified line
+    const int devices = __builtin_popcount(failing);
+    std::array<uint64_t, kBeatsPerLine> written = raw;
+    if (devices == 1 && step2 == Ecc::Verdict::Corrected) {
+      // A hard single-bit fault or a device mark; both leave the stuck bits in place
+      const int device = __builtin_ctz(failing);
+      uint64_t corrected_bits = 0;
+      for (int k = 0; k < kBeatsPerLine; ++k) corrected_bits |= held[k] ^ raw[k];
+      known_hard = (corrected_bits & ~(0xffull << (8 * device))) == 0 && __builtin_popcountll(corrected_bits) == 1;
+      if (!known_hard) mark = device;
+      written = known_hard ? raw : held;
+    } else if (devices == 1) {
+      mark = __builtin_ctz(failing);
+      written = held;
+    } else if (devices >= 2 || step2 == Ecc::Verdict::Uncorrectable) {
+      ecc_.encode_line(Ecc::poison_signature(), written);
+    }
+    held = written;
+    Version bare{};
+    apply_faults(line, bare, held, false);
+    if (verdict == Ecc::Verdict::Uncorrectable) break;
+    verified = true;
+  }
+  return cost;
+}
+
+void RefModel::isolation_ended(uint64_t line, int result) {
+  // Results of LOG_DATA0 that write the line back from data
+  constexpr int kTransient = 1;
+  constexpr int kHardBit = 2;
+  constexpr int kSeveralDevices = 4;
+  if (result != kTransient && result != kHardBit && result != kSeveralDevices) return;
+  auto found = lines_.find(line);
+  if (found == lines_.end()) return;
+
+  // The stored line is the newest acknowledged version. An uncorrectable
+  // step-2 read or several failing devices store the poison signature.
+  Version* stored = nullptr;
+  for (Version& version : found->second.versions)
+    if (version.acked_cycle != kNever) stored = &version;
+  if (stored) {
+    std::array<uint64_t, kBeatsPerLine> raw;
+    ecc_.encode_line(stored->data, raw);
+    apply_faults(line, *stored, raw, false);
+    LineData data;
+    if (result == kSeveralDevices || ecc_.decode_line(raw, -1, data) == Ecc::Verdict::Uncorrectable) {
+      stored->data = Ecc::poison_signature();
+      stored->known = full_mask();
+      stored->poison = true;
+    }
+  }
+  for (Version& version : found->second.versions) version.flips.clear();
 }
 
 // Writes

@@ -47,6 +47,7 @@ struct DramAddr {
 };
 
 DramAddr map_line(const Build& build, uint64_t line, bool bg_hash);
+uint64_t line_of(const Build& build, const DramAddr& dram, bool bg_hash);
 
 // One beat of a burst: its byte address and the AXI byte lanes it uses
 struct BeatLanes {
@@ -120,6 +121,19 @@ struct LineOutcome {
   uint64_t known = 0;  // bytes whose value is defined
 };
 
+// DRAM reads of one host read of a line under the recovery rules, with no
+// other isolation request of its subchannel refused
+struct RecoveryReads {
+  int host = 0;                 // first read, retry and re-reads
+  int isolation = 0;            // the isolation's own reads of the line
+  int isolations = 0;
+  int corrected_host = 0;       // corrected verdicts of the host reads
+  int corrected_isolation = 0;  // corrected verdicts of the isolation reads
+  bool poison = false;          // the host read ends in poison
+
+  int reads() const { return host + isolation; }
+};
+
 struct WriteTxn;
 struct ReadTxn;
 
@@ -175,6 +189,17 @@ class RefModel {
 
   // Expected outcome of reading a line now, after every acknowledged write
   LineOutcome expect_line(uint64_t line);
+
+  // Reads that one host read of the line takes now, under the recovery rules.
+  // A waiting read is issued again when the isolation of its own line ends,
+  // marked verified, or when an isolation marks a device of its rank.
+  RecoveryReads recovery_reads(uint64_t line) const;
+
+  // An isolation of the line ended with the result of its log record. Its
+  // write-back replaced the stored line, so the flips of every version are
+  // gone, unless it wrote back the raw line (device marked or skipped) or
+  // wrote nothing (clean).
+  void isolation_ended(uint64_t line, int result);
 
   bool line_decerr(uint64_t line) const { return line * kLineBytes >= capacity_bytes_; }
   bool write_decerr(uint64_t addr, int len, int size, Burst burst) const;

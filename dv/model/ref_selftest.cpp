@@ -307,6 +307,67 @@ void test_recovery_rules() {
   check(plain.expect_line(line).poison && !plain.expect_line(line).poison_allowed, "rules off: poison after retry");
 }
 
+// Reads of one host read under the re-read rule, and flips cleared by an isolation
+void test_recovery_reads() {
+  std::printf("-- recovery reads\n");
+  RefModel ref(Build::large());
+  LineData data;
+  for (int i = 0; i < kLineBytes; ++i) data[i] = static_cast<uint8_t>(29 * i + 1);
+  const uint64_t line = 0x3004;
+  WriteTxn write = line_write(data, line, ~0ull);
+  ref.write_accepted(write, 1);
+  ref.write_acked(write, 2);
+
+  const RecoveryReads clean = ref.recovery_reads(line);
+  check(clean.reads() == 1 && clean.isolations == 0 && clean.corrected_host == 0, "clean line: one read");
+
+  // One flip: read, isolation (its read and two pattern read-backs), one re-read
+  Fault flip;
+  flip.kind = Fault::Kind::Flip;
+  flip.line = line;
+  flip.beat_mask = 1u << 6;
+  flip.bit_mask = 1ull << 19;
+  ref.add_fault(flip);
+  const RecoveryReads one = ref.recovery_reads(line);
+  check(one.host == 2 && one.isolation == 3 && one.isolations == 1 && one.corrected_host == 1 &&
+            one.corrected_isolation == 1 && !one.poison,
+        "one flip: 2 host reads, 3 isolation reads, 1 provisional correction",
+        std::to_string(one.host) + " " + std::to_string(one.isolation) + " " + std::to_string(one.corrected_host));
+
+  // A marked rank releases the correction at once
+  const DramAddr dram = map_line(ref.build(), line, false);
+  check(line_of(ref.build(), dram, false) == line && line_of(Build::small(), map_line(Build::small(), 0x1234, true), true) == 0x1234,
+        "line_of inverts map_line");
+  ref.set_device_mark(dram.subch, dram.rank, 2);
+  const RecoveryReads marked = ref.recovery_reads(line);
+  check(marked.reads() == 1 && marked.isolations == 0 && marked.corrected_host == 1, "marked rank: one read");
+  ref.set_device_mark(dram.subch, dram.rank, -1);
+
+  // Two flips: read and retry, poison, and the isolation that stores poison
+  Fault second = flip;
+  second.beat_mask = 1u << 11;
+  second.bit_mask = 1ull << 3;
+  ref.add_fault(second);
+  const RecoveryReads two = ref.recovery_reads(line);
+  check(two.host == 2 && two.isolation == 3 && two.poison, "two flips: retry, poison and one isolation");
+  check(ref.expect_line(line).poison, "two flips: poison expected");
+
+  // A transient result clears the flips, a device-marked result keeps them
+  ref.isolation_ended(line, 3);
+  check(ref.expect_line(line).poison, "device-marked result keeps the flips");
+  ref.isolation_ended(line, 1);
+  const LineOutcome repaired = ref.expect_line(line);
+  check(!repaired.corrected && repaired.poison, "transient result after an uncorrectable read stores poison");
+  WriteTxn again = line_write(data, line, ~0ull);
+  ref.write_accepted(again, 3);
+  ref.write_acked(again, 4);
+  ref.add_fault(flip);
+  ref.isolation_ended(line, 1);
+  ref.add_fault(second);
+  const LineOutcome reflipped = ref.expect_line(line);
+  check(reflipped.corrected && !reflipped.poison && reflipped.data == data, "a repaired line flipped again is one flip");
+}
+
 }  // namespace
 
 int main() {
@@ -314,6 +375,7 @@ int main() {
   test_log();
   test_adr_bound();
   test_recovery_rules();
+  test_recovery_reads();
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
 }
