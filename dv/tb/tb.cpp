@@ -570,6 +570,12 @@ size_t Tb::collect_log() {
                record.row, record.bg, record.bank, record.col);
     log_records.push_back(record);
     ++popped;
+
+    // Tell the reference model that the isolation's write-back replaced the line
+    if (record.type == reg::kLogIsoResult) {
+      const qz::DramAddr dram{record.subch, record.rank, record.bg, record.bank, record.row, record.col};
+      ref.isolation_ended(qz::line_of(build, dram, ref.bg_hash()), record.result);
+    }
   }
   return popped;
 }
