@@ -1,5 +1,7 @@
 // ECC and poison tests
 
+#include <algorithm>
+
 #include "fault_watch.h"
 #include "test_util.h"
 
@@ -31,7 +33,8 @@ uint32_t counter_sum(tb::Tb& tb, uint32_t base) {
 
 }  // namespace
 
-// Single-bit errors in every device are corrected and counted
+// Single-bit errors in every device are corrected, and each line costs the
+// reads of one isolation and one re-read
 TB_TEST(ecc_single_bit) {
   if (!tb.start()) return;
   no_backpressure(tb);
@@ -40,16 +43,50 @@ TB_TEST(ecc_single_bit) {
   for (int i = 0; i < lines; ++i) tb.axi.write_line(0, base + i, tb::random_line(tb.rng));
   settle(tb);
   for (int i = 0; i < lines; ++i) tb.flip_stored(base + i, i % 5, static_cast<int>(tb.rng() % 16), static_cast<uint8_t>(1u << (tb.rng() % 8)));
-  for (int i = 0; i < lines; ++i) read_line(tb, i % 8, base + i);
-  tb.drain();
 
-  // Each line is isolated once; its reads are issued again at every isolation end, and each counts
+  // Take the expected reads from the reference model before any read
+  std::vector<qz::RecoveryReads> costs;
+  int corrected_low = 0;
+  int corrected_high = 0;
+  for (int i = 0; i < lines; ++i) {
+    costs.push_back(tb.ref.recovery_reads(base + i));
+    corrected_low += costs.back().corrected_host;
+    corrected_high += costs.back().corrected_host + costs.back().corrected_isolation;
+  }
+  for (auto& model : tb.ddr) model->clear_read_counts();
+
+  // Four lines per subchannel at a time fit the isolation queue, so no request is refused
+  const int wave = 4 * tb.build.num_subch;
+  for (int first = 0; first < lines && !tb.stop_requested(); first += wave) {
+    for (int i = first; i < std::min(lines, first + wave); ++i) read_line(tb, i % 8, base + i);
+    tb.drain();
+  }
+
+  // RDs of each line at the device model
+  int over = 0;
+  uint32_t fewest = ~0u;
+  uint32_t most = 0;
+  uint64_t total = 0;
+  for (int i = 0; i < lines; ++i) {
+    const uint64_t line = base + i;
+    const uint32_t seen = tb.ddr[tb.subch_of(line)]->reads_of(tb.loc_of(line));
+    fewest = std::min(fewest, seen);
+    most = std::max(most, seen);
+    total += seen;
+    if (seen > static_cast<uint32_t>(costs[i].reads()) && ++over <= 5)
+      tb.error("line 0x%llx was read %u times, bound %d (%d host, %d isolation)", static_cast<unsigned long long>(line),
+               seen, costs[i].reads(), costs[i].host, costs[i].isolation);
+  }
+  tb.progress("RDs per line: %u to %u, %llu in all, bound %d per line", fewest, most,
+              static_cast<unsigned long long>(total), costs[0].reads());
+  tb.check(over == 0, "%d of %d lines read more often than the bound", over, lines);
+
   const uint32_t corrected = counter_sum(tb, tb::reg::kCeCountBase);
-  tb.check(corrected >= static_cast<uint32_t>(lines), "CE_COUNT sum %u, expected at least %d corrected lines",
-           corrected, lines);
   uint32_t isolations = 0;
   for (int s = 0; s < tb.build.num_subch; ++s) isolations += tb.reg_read(tb::reg::iso_count(s)) & 0xffff;
-  tb.progress("CE_COUNT sum %u, %u isolations", corrected, isolations);
+  tb.progress("CE_COUNT sum %u, bound %d to %d, %u isolations", corrected, corrected_low, corrected_high, isolations);
+  tb.check(corrected >= static_cast<uint32_t>(corrected_low) && corrected <= static_cast<uint32_t>(corrected_high),
+           "CE_COUNT sum %u, expected %d to %d", corrected, corrected_low, corrected_high);
   tb.check(isolations == static_cast<uint32_t>(lines), "%u isolations for %d flipped lines", isolations, lines);
   const uint32_t status = tb.reg_read(tb::reg::kIntStatus);
   tb.check(status & tb::reg::kIntCe, "INT_STATUS.CE not set after corrected reads (0x%08x)", status);
