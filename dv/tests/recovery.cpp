@@ -365,6 +365,63 @@ TB_TEST(partial_write_marked_rank) {
   tb.check(tb.axi.poison_seen == poison_before, "poison returned from the marked rank");
 }
 
+// A line repaired by its isolation and flipped again is corrected and isolated again
+TB_TEST(iso_reflip) {
+  if (!tb.start()) return;
+  const int ranks = tb.build.num_subch * tb.build.num_ranks;
+  for (int index = 0; index < ranks && !tb.stop_requested(); ++index) {
+    int subch = 0;
+    int rank = 0;
+    rank_of(tb, index, subch, rank);
+    const uint64_t line = line_at(tb, subch, rank, 2 + index, index % 4, 0x180 + index, 5 + 3 * index);
+    const qz::DramAddr dram = qz::map_line(tb.build, line, false);
+    tb.axi.write_line(0, line, tb::random_line(tb.rng));
+    settle(tb);
+
+    // First flip, one in another device and beat, then the first bit again
+    const int device = index % 5;
+    const int beat = static_cast<int>(tb.rng() % 16);
+    const uint8_t mask = static_cast<uint8_t>(1u << (tb.rng() % 8));
+    const int flips[3][3] = {{device, beat, mask}, {(device + 2) % 5, (beat + 7) % 16, 0x40}, {device, beat, mask}};
+    for (int round = 0; round < 3 && !tb.stop_requested(); ++round) {
+      tb.flip_stored(line, flips[round][0], flips[round][1], static_cast<uint8_t>(flips[round][2]));
+      const qz::LineOutcome want = tb.ref.expect_line(line);
+      tb.check(want.corrected && !want.poison,
+               "rank %d round %d: the reference model expects %s after one flip of a repaired line", index, round,
+               want.poison ? "poison" : "a clean line");
+
+      const uint32_t iso_before = tb.reg_read(tb::reg::iso_count(subch)) & 0xffff;
+      const uint32_t ce_address = tb::reg::kCeCountBase + 4 * (2 * subch + rank);
+      const uint32_t ce_before = tb.reg_read(ce_address);
+      const size_t records_before = tb.log_records.size();
+      read_line(tb, 1 + round, line);
+      tb.drain();
+
+      // Wait for the isolation-result record of the line
+      int result = -1;
+      for (int tries = 0; tries < 50 && result < 0 && !tb.stop_requested(); ++tries) {
+        tb.collect_log();
+        for (size_t n = records_before; n < tb.log_records.size(); ++n)
+          if (tb.log_records[n].type == tb::reg::kLogIsoResult && tb.log_records[n].at(dram))
+            result = tb.log_records[n].result;
+        if (result < 0) tb.run(100);
+      }
+      const uint32_t isolations = (tb.reg_read(tb::reg::iso_count(subch)) & 0xffff) - iso_before;
+      const uint32_t corrections = tb.reg_read(ce_address) - ce_before;
+      tb.progress("subchannel %d rank %d round %d: isolation result %d, %u isolations, %u corrections", subch, rank,
+                  round, result, isolations, corrections);
+      tb.check(result == tb::reg::kIsoTransient || (result < 0 && tb.log_lost() > 0),
+               "round %d: isolation result %d for the flipped line, expected transient", round, result);
+      tb.check(isolations == 1, "round %d: %u isolations for one flipped line", round, isolations);
+      tb.check(corrections >= 1, "round %d: CE_COUNT did not count the correction", round);
+      check_raw_clean(tb, line);
+    }
+    read_line(tb, 4, line);
+    tb.drain();
+  }
+  tb.check(tb.axi.poison_seen == 0, "%llu poisoned beats for single flips", static_cast<unsigned long long>(tb.axi.poison_seen));
+}
+
 // A second failing line and reads of both lines during one isolation all finish
 TB_TEST(two_failing_lines) {
   if (!tb.start()) return;
