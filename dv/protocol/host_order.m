@@ -9,13 +9,22 @@ const
   NUM_TAG : 2;
   RET_DEPTH : 3;
   PERSIST_LINE : 0;
-  FAULT_LINE : 0;
+  FAULT_RMW_LINE : 0;
   PATTERN : NUM_OP + 1;
+  -- Isolation requests queued behind the running one, four in the design.
+  -- With two lines a depth of 0 refuses the other line's request while an
+  -- isolation runs. A second run at a depth of 1 lets a read wait for a
+  -- queued isolation of its own line instead.
+  ISO_QUEUE_DEPTH : 0;
 
   -- Rules under test. Each is set false only to show its counterexample.
   FWD_COUNT_RULE : true;
   RMW_HOLD_RULE : true;
   ISO_WAIT_RULE : true;
+  REFUSED_REREAD_RULE : true;
+  -- Set false for the old rule, which reads every waiting read again at any
+  -- isolation end. It passes too, because the model checks no bandwidth.
+  TARGETED_REREAD_RULE : true;
 
 type
   id_t : scalarset(NUM_ID);
@@ -66,6 +75,7 @@ type
     slot : slot_t;
     data : word_t;
     data_line : line_t;
+    refused : boolean;
   end;
 
   slot_r : record
@@ -76,6 +86,7 @@ type
     data : word_t;
     rmw : rmw_e;
     fwd : fwd_count_t;
+    refused : boolean;
   end;
 
   newest_r : record
@@ -120,8 +131,9 @@ var
   ret : array[ret_idx_t] of ret_r;
   ret_count : ret_count_t;
 
-  -- isolation
+  -- isolation and its request queue
   iso : iso_r;
+  iso_queued : line_set_t;
 
   -- ADR
   adr : adr_e;
@@ -210,15 +222,32 @@ begin
   return exists s : slot_t do slots[s].state = S_ISSUED & slots[s].line = l end;
 end;
 
--- Only FAULT_LINE faults, so a request either starts the isolation or
--- merges with the running one, and no request queue is needed.
-procedure request_iso(l : line_t);
+function queued_count() : 0..NUM_LINE;
+var count : 0..NUM_LINE;
 begin
+  count := 0;
+  for l : line_t do
+    if iso_queued[l] then
+      count := count + 1;
+    endif;
+  end;
+  return count;
+end;
+
+-- A request starts the isolation, merges with the running or a queued one
+-- of its line, is queued, or is refused when the queue is full
+procedure request_iso(l : line_t; var refused : boolean);
+begin
+  refused := false;
   if iso.state = ISO_IDLE then
     iso.state := ISO_BLOCK;
     iso.line := l;
-  else
-    assert iso.line = l "isolation of another line requested while one runs";
+  elsif iso.line != l & !iso_queued[l] then
+    if queued_count() < ISO_QUEUE_DEPTH then
+      iso_queued[l] := true;
+    else
+      refused := true;
+    endif;
   endif;
 end;
 
@@ -237,6 +266,7 @@ begin
   undefine tags[t].slot;
   undefine tags[t].data;
   undefine tags[t].data_line;
+  undefine tags[t].refused;
 end;
 
 procedure free_slot(s : slot_t);
@@ -248,6 +278,7 @@ begin
   undefine slots[s].data;
   undefine slots[s].rmw;
   undefine slots[s].fwd;
+  undefine slots[s].refused;
 end;
 
 procedure push_ret(src : src_e; l : line_t);
@@ -311,6 +342,9 @@ begin
   end;
   ret_count := 0;
   free_iso();
+  for l : line_t do
+    iso_queued[l] := false;
+  end;
   for l : line_t do
     for b : byte_t do
       landed[l][b] := 0;
@@ -415,6 +449,7 @@ ruleset l : line_t do
       end;
       if strb_full(e.strb) & (e.rmw = RMW_NEED | e.rmw = RMW_ISO_WAIT) then
         e.rmw := RMW_NONE;
+        undefine e.refused;
       endif;
     endalias;
     record_line(o, l);
@@ -589,38 +624,64 @@ ruleset s : slot_t do
   endrule;
 endruleset;
 
+-- A waiting read wakes when the isolation of its own line ends, or at any
+-- end once its request was refused
+function wakes(l : line_t; refused : boolean) : boolean;
+begin
+  return !TARGETED_REREAD_RULE | l = iso.line | (REFUSED_REREAD_RULE & refused);
+end;
+
 procedure end_iso();
+var started : boolean;
 begin
   for t : tag_t do
     if tags[t].state = T_ISO_WAIT then
-      tags[t].state := T_DRAM;
+      if wakes(tags[t].line, tags[t].refused) then
+        tags[t].state := T_DRAM;
+        undefine tags[t].refused;
+      endif;
     endif;
   end;
   for s : slot_t do
-    if slots[s].state != S_FREE & slots[s].rmw = RMW_ISO_WAIT then
-      slots[s].rmw := RMW_NEED;
+    if slots[s].state != S_FREE then
+      if slots[s].rmw = RMW_ISO_WAIT then
+        if wakes(slots[s].line, slots[s].refused) then
+          slots[s].rmw := RMW_NEED;
+          undefine slots[s].refused;
+        endif;
+      endif;
     endif;
   end;
   free_iso();
+
+  -- Start the next queued request
+  started := false;
+  for l : line_t do
+    if !started & iso_queued[l] then
+      iso_queued[l] := false;
+      iso.state := ISO_BLOCK;
+      iso.line := l;
+      started := true;
+    endif;
+  end;
 end;
 
+-- Only RMW reads of FAULT_RMW_LINE fault, which keeps the run under five minutes
 function fault_allowed() : boolean;
 begin
-  if ret[0].line != FAULT_LINE then
-    return false;
-  elsif ret[0].src = SRC_HOST then
+  if ret[0].src = SRC_HOST then
     return true;
   elsif ret[0].src = SRC_RMW then
-    return slots[ret[0].slot].state = S_OPEN & !strb_full(slots[ret[0].slot].strb);
+    return ret[0].line = FAULT_RMW_LINE & slots[ret[0].slot].state = S_OPEN & !strb_full(slots[ret[0].slot].strb);
   else
     return false;
   endif;
 end;
 
--- A returned host or RMW line of FAULT_LINE may be not clean, and its read
--- then waits for an isolation of the line. A discarded RMW line is never
--- faulted. The isolation read takes either verdict. Faults are not counted,
--- so a read can fail again after every isolation.
+-- A returned host line, or an RMW line of FAULT_RMW_LINE, may be not clean,
+-- and its read then waits for an isolation of the line. A discarded RMW line is never faulted. The
+-- isolation read takes either verdict. Faults are not counted, so a read can
+-- fail again after every isolation.
 ruleset bad : boolean do
   rule "read return"
     ret_count > 0 &
@@ -634,7 +695,7 @@ ruleset bad : boolean do
         endif;
         if bad then
           tags[r.tag].state := T_ISO_WAIT;
-          request_iso(r.line);
+          request_iso(r.line, tags[r.tag].refused);
         else
           tags[r.tag].state := T_DATA;
           tags[r.tag].data := r.data;
@@ -652,7 +713,7 @@ ruleset bad : boolean do
           if e.state = S_OPEN & !strb_full(e.strb) then
             if bad then
               e.rmw := RMW_ISO_WAIT;
-              request_iso(r.line);
+              request_iso(r.line, e.refused);
             else
               for b : byte_t do
                 if !e.strb[b] then
@@ -765,6 +826,12 @@ begin
 end;
 
 -- Properties
+
+-- Every waiting read can be read again, which the deadlock check alone
+-- misses while other requests keep the model busy
+liveness "no read waits forever for an isolation"
+  forall t : tag_t do tags[t].state != T_ISO_WAIT end &
+  forall s : slot_t do slots[s].state = S_FREE | slots[s].rmw != RMW_ISO_WAIT end;
 
 invariant "one unissued entry per line"
   forall s1 : slot_t do forall s2 : slot_t do

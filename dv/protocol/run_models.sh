@@ -89,11 +89,41 @@ check_counterexample() {
   esac
 }
 
+# Check that a copy of a model with some constants changed still passes:
+# check_variant_passes MODEL VARIANT CONSTANT=VALUE...
+check_variant_passes() {
+  local name=$1 variant=$2 change constant value
+  local edits=()
+  shift 2
+  echo "variant $variant"
+  for change in "$@"; do
+    constant=${change%%=*}
+    value=${change#*=}
+    if ! grep -q "^  $constant : [A-Za-z0-9_]*;" "$here/$name.m"; then
+      echo "  $variant: $constant not found in $name.m"
+      failed=$((failed + 1))
+      return
+    fi
+    edits+=(-e "s/^  $constant : [A-Za-z0-9_]*;/  $constant : $value;/")
+  done
+  sed "${edits[@]}" "$here/$name.m" >"$build/$variant.m"
+  if build_model "$variant" "$build/$variant.m" && run_verifier "$variant"; then
+    echo "  $variant: passes as expected"
+    passed=$((passed + 1))
+  else
+    echo "  $variant: FAIL, see $build/$variant.log"
+    failed=$((failed + 1))
+  fi
+}
+
 echo "building in $build"
 check_model host_order
-check_counterexample host_order FWD_COUNT_RULE "forward returned the data of another line"
+check_counterexample host_order FWD_COUNT_RULE "forward returned the data of another line|deadlock"
 check_counterexample host_order RMW_HOLD_RULE "RMW data (for a free slot|for a slot with no RMW read|landed in a slot reused)"
 check_counterexample host_order ISO_WAIT_RULE "an isolation wrote older data over a newer write"
+check_counterexample host_order REFUSED_REREAD_RULE "no read waits forever for an isolation|deadlock"
+check_variant_passes host_order host_order_queue ISO_QUEUE_DEPTH=1
+check_variant_passes host_order host_order_queue_old_rule ISO_QUEUE_DEPTH=1 TARGETED_REREAD_RULE=false
 check_model wq_pipe
 check_counterexample wq_pipe BYPASS_RULE "WR data differs from the acknowledged data|forward returned (a word never written|stale data)"
 check_counterexample wq_pipe FWD_COUNT_RULE "forward returned the data of another line"
