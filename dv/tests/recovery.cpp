@@ -453,6 +453,35 @@ TB_TEST(two_failing_lines) {
   }
 }
 
+// Flipped lines read at once overflow the isolation queue, and every refused read still ends
+TB_TEST(iso_queue_full) {
+  if (!tb.start()) return;
+  no_backpressure(tb);
+  const int lines = 12;
+  for (int subch = 0; subch < tb.build.num_subch && !tb.stop_requested(); ++subch) {
+    std::vector<uint64_t> flipped;
+    for (int i = 0; i < lines; ++i)
+      flipped.push_back(line_at(tb, subch, i % tb.build.num_ranks, i % 8, (i / 8) % 4, 0x1c0 + i % 3, 2 * i + 1));
+    for (uint64_t line : flipped) tb.axi.write_line(0, line, tb::random_line(tb.rng));
+    settle(tb);
+    for (int i = 0; i < lines; ++i)
+      tb.flip_stored(flipped[i], i % 5, static_cast<int>(tb.rng() % 16), static_cast<uint8_t>(1u << (i % 8)));
+
+    // All reads at once, so more lines wait than one running and four queued isolations hold
+    const uint32_t iso_before = tb.reg_read(tb::reg::iso_count(subch)) & 0xffff;
+    const uint64_t start = tb.cycle;
+    for (int i = 0; i < lines; ++i) read_line(tb, i % 8, flipped[i]);
+    if (!tb.drain(60000)) return;
+    const uint32_t isolations = (tb.reg_read(tb::reg::iso_count(subch)) & 0xffff) - iso_before;
+    tb.progress("subchannel %d: %d flipped lines read at once, done after %llu cycles, %u isolations", subch, lines,
+                static_cast<unsigned long long>(tb.cycle - start), isolations);
+    tb.check(isolations == static_cast<uint32_t>(lines), "subchannel %d: %u isolations for %d flipped lines", subch,
+             isolations, lines);
+    for (uint64_t line : flipped) check_raw_clean(tb, line);
+  }
+  tb.check(tb.axi.poison_seen == 0, "%llu poisoned beats for single flips", static_cast<unsigned long long>(tb.axi.poison_seen));
+}
+
 // The scrubber corrects a flipped bit of a line that no host reads
 TB_TEST(scrub_corrects) {
   tb::StartConfig config;
