@@ -37,29 +37,39 @@ enabled rule is reported as a deadlock.
      - Time
      - Result
    * - ``host_order``
-     - 6,893,817
-     - 23,240,553
-     - 149 s (see below)
+     - 7,850,303
+     - 26,998,061
+     - 157 s
+     - pass
+   * - ``host_order_queue`` (queue depth 1)
+     - 7,919,999
+     - 27,267,269
+     - 167 s
+     - pass
+   * - ``host_order_queue_old_rule`` (queue depth 1, old re-read rule)
+     - 8,715,509
+     - 30,043,543
+     - 169 s
      - pass
    * - ``wq_pipe``
      - 228,436
      - 759,518
-     - 88 s
+     - 89 s
      - pass
    * - each run with one rule removed
-     - under 240,000
-     - under 550,000
-     - 10 s or less
+     - under 1,200,000
+     - under 2,800,000
+     - 12 s or less
      - fails as expected
 
 Most of the ``wq_pipe`` time is spent proving its liveness property after the
-states have been explored (about 30 s). The ``host_order`` time was measured
-with two threads on a machine whose eight cores carried a load of about 30,
-and an earlier run under a load of about 40 took 357 s. Before the isolation
-was added the model had 3,327,538 states and ran in 43 s, about 77,000 states
-per second, which would put the present run at about 90 s on a machine
-without other load. The counterexample runs stop at their first error, so
-their state counts vary with the order in which the two threads meet it.
+states have been explored (about 30 s), and the ``host_order`` runs also end
+with the proof of their liveness property. The times were measured with two
+threads on a machine whose eight cores carried a load of about 16. Before the
+isolation was added the model had 3,327,538 states and ran in 43 s, about
+77,000 states per second, which would put the present runs at about 100 s on a
+machine without other load. The counterexample runs stop at their first error,
+so their state counts vary with the order in which the two threads meet it.
 
 Host ordering model
 -------------------
@@ -90,19 +100,27 @@ The model contains:
   A host or RMW read of a line is issued only once the data of every earlier
   WR of the line has been sent, which stands for the write-to-read spacing of
   the scheduler.
-* Read faults. A host read or an RMW read of line A may return a line that is
-  not clean (an uncorrectable line or a provisional correction). The read
-  then requests an isolation of the line and waits for its end, and a
-  discarded RMW line is never faulted. Faults are not counted, so a read can
+* Read faults. A host read of either line, or an RMW read of line A, may
+  return a line that is not clean (an uncorrectable line or a provisional
+  correction). The read then requests an isolation of its line and waits, and
+  a discarded RMW line is never faulted. Faults are not counted, so a read can
   fail again after every isolation.
-* The isolation of line A. It blocks the line, so no host RD, WR or RMW read
+* The isolation requests. One isolation runs at a time. A request for the
+  line under isolation, or for a line already queued, merges with it. Any
+  other request is queued when the queue has room and refused when it is
+  full, and its read still waits. When an isolation ends, the oldest queued
+  request starts.
+* The isolation of a line. It blocks the line, so no host RD, WR or RMW read
   of it issues. It waits until the data of every WR of the line issued before
   the block has been sent, reads the line and keeps what that read returns.
   A clean isolation read ends the isolation with nothing to write. Otherwise
   the pattern test leaves a pattern in the line, and the write-back puts the
-  saved line back. The end releases the block and sends every waiting host
-  read to DRAM again and every waiting RMW read back to the queue. Forwards
-  from the write queue continue during the block.
+  saved line back. Forwards from the write queue continue during the block.
+* The targeted re-read. When an isolation ends it releases the block and
+  wakes the reads of its own line, and every read whose request was refused.
+  A woken host read goes to DRAM again and a woken RMW read back to the
+  queue. Any other waiting read goes on waiting for the isolation of its own
+  line.
 * An ADR. AW and AR stop, the front end queues what it holds, DRAM-bound host
   reads are held, every write is drained with its RMW read, and the running
   isolation finishes. The drain ends when the front end holds no write, every
@@ -125,6 +143,8 @@ outstanding. The model checks that:
   reached DRAM, and no read returns the test pattern;
 * isolation data arrives only for the isolation read that is outstanding;
 * a line has at most one unissued entry;
+* no read waits forever for an isolation: from every reachable state a state
+  with no waiting host or RMW read can be reached (a liveness property);
 * no state is stuck before every request has completed.
 
 Write-queue pipeline model
@@ -175,21 +195,40 @@ The host ordering model runs with three requests. With four it had explored
 more than 35 million states after five minutes, with millions still queued, so
 it was cut down. A write of both lines is always a full-line write, which took
 the three-request run from 12.6 million states to 3.3 million before the
-isolation was added. The isolation was added at the same size, and was then
-cut down as follows, which took it from 16.8 million states to the figure
+isolation was added. The isolation, its request queue and the targeted
+re-read were added at the same size, and cut down as follows to the figure
 above:
 
-* Only line A faults. One isolation runs at a time, and a request for the line
-  under isolation merges with it, so the isolation request queue is left out.
-  Line B differs from line A only in the persistent window, which the
-  isolation does not look at.
+* The isolation queue holds four requests in the design and none in the
+  main run (``ISO_QUEUE_DEPTH``). With two lines only a depth of 0 fills, so
+  a request for the other line is refused while an isolation runs, which is
+  the case of the wake-up at any isolation end. At that depth every waiting
+  read belongs to the running line or was refused, and the old and the
+  targeted rule wake the same reads. A second run at a depth of 1
+  (``host_order_queue``) never refuses. There a read waits for a queued
+  isolation of its own line while the other line's isolation ends, which is
+  the case of the targeted wake-up, and a request merges with a queued one.
+* RMW reads of line B do not fault. A run in which they did took 9.0 million
+  states and 230 s, too close to the limit on a loaded machine, and with the
+  device mark as well it had explored 11.8 million states after five minutes
+  and was stopped.
+* The device mark is left out, so is the wake-up of every waiting read of a
+  rank when an isolation marks one of its devices. The other two wake-ups
+  already end every wait, which the liveness property shows, so the mark can
+  only end a wait earlier.
 * A fault is a verdict only. The model has no data error, no retry count, no
-  poison and no mark. Steps 3 to 5 of the isolation are one step that writes
-  the pattern, followed by the write-back, and the isolation result is not
-  modelled. The saved line is written back whatever the verdict.
-* The model checks safety and deadlock but not that a read which fails on
-  every isolation ends, which the specification bounds with poison after the
-  second wait.
+  poison and no verified read, so a woken read can fail again. Steps 3 to 5
+  of the isolation are one step that writes the pattern, followed by the
+  write-back, and the isolation result is not modelled. The saved line is
+  written back whatever the verdict.
+* The model checks safety, deadlock and that a waiting read can always be
+  read again. It does not check that a read which fails on every isolation
+  ends, which the specification bounds with poison after the second wait, nor
+  how often a read is issued again. The old rule, which reads every waiting
+  read again at any isolation end, passes the model too (see
+  `Counterexamples`_). Its cost in reads and in ``CE_COUNT`` is bounded by the
+  top-level test ``ecc_single_bit``, as the section Re-read bound of the
+  top-level test plan describes.
 
 Both models leave out:
 
@@ -273,9 +312,11 @@ Counterexamples
 ---------------
 
 Each rule below was removed in one run to show that it matters. The switches
-(``BYPASS_RULE``, ``FWD_COUNT_RULE``, ``RMW_HOLD_RULE`` and
-``ISO_WAIT_RULE``) are constants of the models and exist only for these
-runs. They are not options of the design.
+(``BYPASS_RULE``, ``FWD_COUNT_RULE``, ``RMW_HOLD_RULE``, ``ISO_WAIT_RULE`` and
+``REFUSED_REREAD_RULE``) are constants of the models and exist only for these
+runs. They are not options of the design. A run can stop at a deadlock
+instead of the message listed, when the two threads reach a read that waits
+forever before the wrong data, and ``run_models.sh`` accepts both.
 ``run_models.sh`` makes each variant, expects the failure and counts it as
 passed. Each trace is written up as a test case for the top-level and
 write-queue tests.
@@ -320,3 +361,15 @@ write-queue tests.
        bytes over the acknowledged write.
      - ``dv/tests/cases/order_iso_wait.txt``, covered by the top-level tests
        ``iso_write_race`` and ``adr_during_isolation``
+   * - Re-read after any isolation end once a request was refused
+     - ``host_order``
+     - An RMW read of line A fails while the isolation of line B runs, and
+       its request is refused. The isolation of B ends and wakes only the
+       reads of B, so the RMW read waits forever and the write never drains
+       (reported as a deadlock).
+     - no case file, covered by the top-level test ``iso_queue_full``
+
+A last run (``host_order_queue_old_rule``) sets ``TARGETED_REREAD_RULE``
+false at a queue depth of 1, which restores the old rule of reading every
+waiting read again at any isolation end. It must pass, and does, because the
+model checks safety and progress and not the number of reads.
