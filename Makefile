@@ -19,7 +19,7 @@ TB_JOBS ?= 4
 include dv/tb/tb.mk
 include dv/model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants model clean \
+.PHONY: all lint lint-verilator lint-slang elab test mutants model random-long clean \
         test-hmatrix test-ecc test-phy-if test-recovery test-wq test-scrub test-sched test-rh test-top test-top-verilator tb-build-sim
 
 all: lint elab test
@@ -113,6 +113,21 @@ test-top-verilator:
 # Mutants of the units whose own tests pass
 mutants:
 	@dv/mutants/run.sh --ci
+
+# Long seeds of the full-feature random test on both builds, outside CI
+RANDOM_LONG_SEEDS ?= 53
+random-long: tb-build
+	@mkdir -p $(TB_BUILD)/logs; passed=0; failed=0; \
+	for build in large small; do \
+	  for seed in $(RANDOM_LONG_SEEDS); do \
+	    log=$(TB_BUILD)/logs/random_all_long.$$build.$$seed.log; \
+	    echo "random-long: $$build build, seed $$seed"; \
+	    if $(TB_BUILD)/$$build/tb --test random_all_long --seed $$seed >$$log 2>&1; then \
+	      passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	    grep -E '^(PASS|FAIL)' $$log || echo "FAIL random_all_long seed=$$seed: no result line, see $$log"; \
+	  done; \
+	done; \
+	echo "$$passed passed, $$failed failed"; [ $$failed -eq 0 ]
 
 # Protocol models, outside CI
 model:
