@@ -2,10 +2,14 @@
 
 #include <array>
 #include <cstdio>
+#include <deque>
 #include <functional>
+#include <memory>
+#include <set>
 #include <vector>
 
 #include "adr_util.h"
+#include "ref_power.h"
 
 using namespace tests;
 
@@ -30,7 +34,22 @@ class RankWatch {
     snapshot();
     tb_.on_tick = [this] { sample(); };
   }
-  ~RankWatch() { tb_.on_tick = nullptr; }
+  ~RankWatch() {
+    tb_.on_tick = nullptr;
+    tb_.axi.on_read_done = nullptr;
+  }
+
+  // Check every PDE and PDX against the power expectation of the reference
+  // model, fed with the host lines and the PHY commands of each cycle
+  void expect_power(uint32_t pd_idle) {
+    expect = std::make_unique<qz::PowerExpect>(tb_.build, drain_settings(tb_), static_cast<int>(pd_idle),
+                                               phy_read_latency(tb_), tb_.cycle);
+    tb_.axi.on_read_done = [this](const tb::ReadPtr& txn) {
+      for (const auto& group : txn->groups)
+        if (!tb_.ref.line_decerr(group.line)) expect->answered(where(group.line), tb_.cycle);
+    };
+  }
+  std::unique_ptr<qz::PowerExpect> expect;
 
   // With no host traffic, a rank may leave power-down only for a refresh that
   // is due, so the REF after such a PDX must find a debt of at least one
@@ -48,7 +67,45 @@ class RankWatch {
       for (int r = 0; r < tb_.build.num_ranks; ++r) debt_[2 * s + r] = tb_.ddr[s]->refresh_debt(r);
   }
 
+  qz::DramAddr where(uint64_t line) const { return qz::map_line(tb_.build, line, tb_.ref.bg_hash()); }
+
+  // Lines of a burst below the capacity
+  std::vector<uint64_t> lines_of(uint64_t addr, int len, int size, int burst) const {
+    std::set<uint64_t> lines;
+    for (const qz::BeatLanes& beat :
+         qz::burst_beats(addr, len, size, static_cast<qz::Burst>(burst), tb_.build.data_bytes))
+      if (!tb_.ref.line_decerr(beat.addr / qz::kLineBytes)) lines.insert(beat.addr / qz::kLineBytes);
+    return std::vector<uint64_t>(lines.begin(), lines.end());
+  }
+
+  // Host lines reach the model when their write data or read address is
+  // taken, and the PHY commands in command order
+  void feed() {
+    const tb::AxiPins& pins = tb_.axi_pins;
+    if (pins.awvalid && pins.awready) aw_lines_.push_back(lines_of(pins.awaddr, pins.awlen, pins.awsize, pins.awburst));
+    if (pins.wvalid && pins.wready && pins.wlast) ++w_done_;
+    for (; w_done_ > 0 && !aw_lines_.empty(); --w_done_) {
+      for (uint64_t line : aw_lines_.front()) expect->accepted(where(line), true, tb_.cycle);
+      aw_lines_.pop_front();
+    }
+    if (pins.arvalid && pins.arready)
+      for (uint64_t line : lines_of(pins.araddr, pins.arlen, pins.arsize, pins.arburst))
+        expect->accepted(where(line), false, tb_.cycle);
+    for (int s = 0; s < tb_.build.num_subch; ++s) {
+      const qz::PhyOut& out = tb_.phy_pins.out[s];
+      if (out.row_valid)
+        expect->command(qz::PowerCommand{s, out.row_rank, out.row_cmd, false, out.row_bg, out.row_bank, out.row_row, 0},
+                        tb_.cycle);
+      if (out.col_valid)
+        expect->command(qz::PowerCommand{s, out.col_rank, 0, out.col_wr, out.col_bg, out.col_bank, 0, out.col_col},
+                        tb_.cycle);
+    }
+    expect->end_cycle(tb_.cycle, tb_.misc.adr_req);
+    for (const std::string& text : expect->take_errors()) tb_.error("%s", text.c_str());
+  }
+
   void sample() {
+    if (expect) feed();
     for (int s = 0; s < tb_.build.num_subch; ++s) {
       const qz::PhyOut& out = tb_.phy_pins.out[s];
       if (!out.row_valid) continue;
@@ -85,11 +142,27 @@ class RankWatch {
   tb::Tb& tb_;
   std::array<Rank, kRanks> ranks_{};
   std::array<int, kRanks> debt_{};
+  std::deque<std::vector<uint64_t>> aw_lines_;
+  int w_done_ = 0;
 };
 
 // Wait until the device models show every rank in power-down
 bool wait_all_power_down(tb::Tb& tb, uint64_t limit, const char* what) {
   return tb.wait_for([&] { return ranks_in_power_down(tb) == rank_bits(tb); }, limit, what);
+}
+
+// Entries, exits and sleep of every rank as the power model saw them
+void print_power(tb::Tb& tb, const RankWatch& watch, const char* name) {
+  for (int s = 0; s < tb.build.num_subch; ++s)
+    for (int r = 0; r < tb.build.num_ranks; ++r) {
+      const qz::PowerExpect::RankStats& stats = watch.expect->stats(s, r);
+      tb.progress("%s: subchannel %d rank %d, %llu PDE, %llu PDX (%llu for requests, %llu for refreshes), in "
+                  "power-down %llu cycles",
+                  name, s, r, static_cast<unsigned long long>(stats.pde), static_cast<unsigned long long>(stats.pdx),
+                  static_cast<unsigned long long>(stats.request_wakes),
+                  static_cast<unsigned long long>(stats.refresh_wakes),
+                  static_cast<unsigned long long>(stats.asleep_cycles));
+    }
 }
 
 }  // namespace
@@ -101,6 +174,7 @@ TB_TEST(power_down) {
   config.pd_idle = 16;
   if (!tb.start(config)) return;
   RankWatch watch(tb);
+  watch.expect_power(config.pd_idle);
   LineSet lines;
   for (int i = 0; i < 64; ++i) write_full(tb, lines, i % 8, 0x21000 + i);
   tb.drain();
@@ -160,6 +234,7 @@ TB_TEST(power_down) {
   adr_release(tb, "power_down");
   if (!wait_all_power_down(tb, 8000, "every rank in power-down after ADR")) return;
   read_back(tb, lines);
+  print_power(tb, watch, "power_down");
 }
 
 // The first 5,000 cycles after enable, with writes already waiting: no
@@ -232,4 +307,74 @@ TB_TEST(startup_refresh) {
   read_back(tb, lines);
   tb.progress("startup_refresh: %d REFs in the whole run", refreshes);
   tb.check(watch.flagged == 0, "%d pull-in refreshes while host work waited", watch.flagged);
+}
+
+// Traffic to rank 0 alone leaves rank 1 of each subchannel in power-down,
+// apart from the refreshes that fall due
+TB_TEST(power_down_per_rank) {
+  const uint32_t pd_idle = 16;
+  tb.check(tb.build.num_ranks == 2, "power_down_per_rank needs two ranks per subchannel");
+  if (tb.build.num_ranks != 2) return;
+  tb::StartConfig config;
+  config.pd_idle = pd_idle;
+  if (!tb.start(config)) return;
+  RankWatch watch(tb);
+  watch.expect_power(pd_idle);
+  if (!wait_all_power_down(tb, 4000, "every rank in power-down")) return;
+  tb.progress("power_down_per_rank: every rank in power-down, traffic to rank 0 starts");
+
+  // Each wake of rank 1 lasts no longer than a refresh and the idle count
+  const uint64_t wake_limit = tb::reg::kTimingReset[tb::reg::kXp] + tb::reg::kTimingReset[tb::reg::kRp] +
+                              tb::reg::kTimingReset[tb::reg::kRfc] + pd_idle + qz::PowerExpect::kSlack;
+  std::array<uint64_t, 2> awake_since{qz::kNever, qz::kNever};
+  std::array<uint64_t, 2> longest_wake{0, 0};
+  std::array<uint64_t, 2> asleep{0, 0};
+  LineSet lines;
+  const uint64_t start = tb.cycle;
+  const uint64_t cycles = 16 * tb::reg::kRefiReset;
+  while (tb.cycle - start < cycles && !tb.stop_requested()) {
+    while (tb.axi.reads_outstanding() + tb.axi.writes_outstanding() < 24) {
+      const int subch = static_cast<int>(tb.rng() % tb.build.num_subch);
+      const uint64_t line = line_at(tb, subch, 0, static_cast<int>(tb.rng() % 8), static_cast<int>(tb.rng() % 4),
+                                    static_cast<int>(tb.rng() % 64), static_cast<int>(tb.rng() % 64));
+      const int id = static_cast<int>(tb.rng() % 16);
+      const int kind = static_cast<int>(tb.rng() % 4);
+      if (kind < 2)
+        read_line(tb, id, line);
+      else if (kind == 2)
+        write_full(tb, lines, id, line);
+      else
+        write_partial(tb, lines, id, line);
+    }
+    tb.tick();
+    for (int s = 0; s < tb.build.num_subch; ++s) {
+      if (tb.ddr[s]->in_power_down(1)) {
+        ++asleep[s];
+        if (awake_since[s] != qz::kNever)
+          longest_wake[s] = std::max(longest_wake[s], tb.cycle - awake_since[s]);
+        awake_since[s] = qz::kNever;
+      } else if (awake_since[s] == qz::kNever) {
+        awake_since[s] = tb.cycle;
+      }
+      if (awake_since[s] != qz::kNever && tb.cycle - awake_since[s] == wake_limit + 1)
+        tb.error("power_down_per_rank: subchannel %d rank 1 awake for %llu cycles from cycle %llu, limit %llu", s,
+                 static_cast<unsigned long long>(wake_limit + 1), static_cast<unsigned long long>(awake_since[s]),
+                 static_cast<unsigned long long>(wake_limit));
+    }
+  }
+
+  for (int s = 0; s < tb.build.num_subch; ++s) {
+    const qz::PowerExpect::RankStats& stats = watch.expect->stats(s, 1);
+    tb.progress("power_down_per_rank: subchannel %d rank 1 in power-down %llu of %llu cycles (%.1f%%), %llu PDX, "
+                "%llu for refreshes, longest wake %llu cycles (limit %llu)",
+                s, static_cast<unsigned long long>(asleep[s]), static_cast<unsigned long long>(cycles),
+                100.0 * static_cast<double>(asleep[s]) / static_cast<double>(cycles),
+                static_cast<unsigned long long>(stats.pdx), static_cast<unsigned long long>(stats.refresh_wakes),
+                static_cast<unsigned long long>(longest_wake[s]), static_cast<unsigned long long>(wake_limit));
+    tb.check(stats.request_wakes == 0, "power_down_per_rank: subchannel %d rank 1 woken %llu times for requests", s,
+             static_cast<unsigned long long>(stats.request_wakes));
+  }
+  tb.drain();
+  read_back(tb, lines);
+  print_power(tb, watch, "power_down_per_rank");
 }
