@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <map>
 #include <vector>
 
 #include "adr_util.h"
@@ -538,5 +539,169 @@ TB_TEST(adr_special) {
   adr_release(tb, "adr_special");
   config.resume = true;
   if (!tb.start(config)) return;
+  read_back(tb, lines);
+}
+
+namespace {
+
+// Rows of one bank flooded to the trigger point, round robin with two reads
+// in flight, so every read opens its row
+struct Flood {
+  int subch = 0;
+  int rank = 0;
+  int bg = 0;
+  int bank = 0;
+  int base = 0;
+  int rows = 24;
+  int next = 0;
+  std::vector<tb::ReadPtr> reads;
+
+  uint64_t line(tb::Tb& tb, int row) const {
+    return line_at(tb, subch, rank, bg, bank, row, static_cast<int>(tb.rng() % 64));
+  }
+
+  void service(tb::Tb& tb) {
+    reads.erase(std::remove_if(reads.begin(), reads.end(), [](const tb::ReadPtr& read) { return read->done; }),
+                reads.end());
+    while (reads.size() < 2) reads.push_back(read_line(tb, 1 + static_cast<int>(reads.size()), line(tb, base + next++ % rows)));
+  }
+};
+
+// ACTs of each bank at the PHY, with the cycle of the last one
+class ActWatch {
+ public:
+  explicit ActWatch(tb::Tb& tb) : tb_(tb) {
+    tb_.on_tick = [this] {
+      for (int s = 0; s < tb_.build.num_subch; ++s) {
+        const qz::PhyOut& out = tb_.phy_pins.out[s];
+        if (!row_command(out, qz::RowCmd::kAct)) continue;
+        const int key = bank_key(s, out.row_rank, out.row_bg, out.row_bank);
+        ++acts_[key];
+        last_[key] = tb_.cycle;
+      }
+    };
+  }
+  ~ActWatch() { tb_.on_tick = nullptr; }
+
+  uint64_t acts(const Flood& flood) const { return find(acts_, flood, 0); }
+  uint64_t last(const Flood& flood) const { return find(last_, flood, 0); }
+
+ private:
+  static int bank_key(int subch, int rank, int bg, int bank) { return ((subch * 2 + rank) * 8 + bg) * 4 + bank; }
+  static uint64_t find(const std::map<int, uint64_t>& table, const Flood& f, uint64_t otherwise) {
+    auto found = table.find(bank_key(f.subch, f.rank, f.bg, f.bank));
+    return found == table.end() ? otherwise : found->second;
+  }
+
+  tb::Tb& tb_;
+  std::map<int, uint64_t> acts_;
+  std::map<int, uint64_t> last_;
+};
+
+uint32_t sweeps_started(tb::Tb& tb, int subch) {
+  return (tb.reg_read(QZ_DMC_RH_SWEEP_COUNT) & QZ_DMC_RH_SWEEP_COUNT_MASK(subch)) >> QZ_DMC_RH_SWEEP_COUNT_SHIFT(subch);
+}
+
+}  // namespace
+
+// ADR while a bank sweep runs and the sweep of a second bank of the same
+// subchannel waits, both caused by table overflows at a threshold of 24. The
+// drain finishes both sweeps, and its time is held to the bound for two sweeps.
+TB_TEST(adr_during_sweep) {
+  const uint32_t threshold = 24;
+  const char* name = "adr_during_sweep";
+  tb.reset();
+  for (auto& model : tb.ddr) model->set_rh_threshold(static_cast<int>(threshold), true);
+  tb::StartConfig config;
+  config.rh_threshold = threshold;
+  if (!tb.start(config)) return;
+  ActWatch watch(tb);
+
+  // The first bank overflows its rank's table and its sweep starts
+  Flood first;
+  first.bg = 4;
+  first.bank = 1;
+  first.base = 2000 + static_cast<int>(tb.rng() % 56000);
+  const uint64_t flood_start = tb.cycle;
+  while (sweeps_started(tb, 0) == 0) {
+    if (tb.stop_requested()) return;
+    if (tb.cycle - flood_start > 200000) {
+      tb.error("%s: no sweep within 200000 cycles of flooding, %llu ACTs in the bank", name,
+               static_cast<unsigned long long>(watch.acts(first)));
+      return;
+    }
+    for (int i = 0; i < 100; ++i) {
+      first.service(tb);
+      tb.tick();
+    }
+  }
+  tb.progress("%s: first sweep started after %llu cycles and %llu ACTs in subchannel 0 rank 0 bg %d bank %d", name,
+              static_cast<unsigned long long>(tb.cycle - flood_start),
+              static_cast<unsigned long long>(watch.acts(first)), first.bg, first.bank);
+
+  // A second bank of the same subchannel overflows, in the other rank where
+  // there is one, and is held while its sweep waits for the first
+  Flood second;
+  second.rank = tb.build.num_ranks - 1;
+  second.bg = 2;
+  second.bank = 3;
+  second.rows = tb.build.num_ranks == 2 ? 24 : 48;
+  second.base = 2000 + static_cast<int>(tb.rng() % 56000);
+  const uint64_t second_start = tb.cycle;
+  const uint64_t held_for = 4000;
+  for (;;) {
+    if (tb.stop_requested()) return;
+    if (tb.cycle - second_start > 400000) {
+      tb.error("%s: the second bank was not held within 400000 cycles, %llu ACTs in it", name,
+               static_cast<unsigned long long>(watch.acts(second)));
+      return;
+    }
+    second.service(tb);
+    tb.tick();
+    if (watch.acts(second) > 0 && tb.cycle - watch.last(second) > held_for) break;
+  }
+  const uint32_t started = sweeps_started(tb, 0);
+  const uint32_t status = tb.reg_read(tb::reg::kStatus);
+  tb.progress("%s: second bank (rank %d bg %d bank %d) held for %llu cycles after %llu ACTs, %u sweep(s) started, "
+              "STATUS 0x%08x",
+              name, second.rank, second.bg, second.bank, static_cast<unsigned long long>(held_for),
+              static_cast<unsigned long long>(watch.acts(second)), started, status);
+  tb.check(started == 1, "%s: %u sweeps started, expected the first running and the second waiting", name, started);
+  tb.check(status & QZ_DMC_STATUS_RH_SWEEP_MASK, "%s: STATUS.RH_SWEEP clear with a sweep running", name);
+
+  // Writes to other banks, then ADR
+  LineSet lines;
+  const int aw_gap = tb.axi.aw_gap;
+  tb.axi.aw_gap = tb.axi.w_gap = 0;
+  for (int i = 0; i < 24; ++i) {
+    const uint64_t line = line_at(tb, static_cast<int>(i % tb.build.num_subch), 0, 6, i % 4, 0x500 + i, i);
+    if (i % 3)
+      write_full(tb, lines, 4 + i % 4, line);
+    else
+      write_partial(tb, lines, 4 + i % 4, line);
+  }
+  tb.run(2);
+  tb.axi.aw_gap = tb.axi.w_gap = aw_gap;
+
+  qz::AdrLoad load;
+  load.write_lines = 24;
+  load.phy_read_latency = phy_read_latency(tb);
+  load.isolations = 0;
+  load.sweeps = 2;
+  load.power_down = false;
+  const qz::AdrBound bound = qz::adr_drain_bound(drain_settings(tb, false, threshold), load);
+  const uint64_t took = adr_raise(tb, bound.total + 1000, name);
+  if (took == qz::kNever) return;
+  check_bound(tb, took, bound, name);
+  check_adr_done(tb, lines, name);
+  const uint32_t after = sweeps_started(tb, 0);
+  const uint32_t status_done = tb.reg_read(tb::reg::kStatus);
+  tb.progress("%s: %u sweeps started in subchannel 0 at o_adr_done, STATUS 0x%08x", name, after, status_done);
+  tb.check(after == 2, "%s: %u sweeps started by o_adr_done, expected 2", name, after);
+  tb.check(!(status_done & QZ_DMC_STATUS_RH_SWEEP_MASK), "%s: STATUS.RH_SWEEP set at o_adr_done", name);
+  adr_release(tb, name);
+
+  // The held reads of both banks finish, and the lines read back
+  tb.drain(100000);
   read_back(tb, lines);
 }
