@@ -19,7 +19,7 @@ TB_JOBS ?= 4
 include dv/tb/tb.mk
 include dv/model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants model clean \
+.PHONY: all lint lint-verilator lint-slang elab test mutants model clean adr-during-sweep perf-rh \
         test-hmatrix test-ecc test-phy-if test-recovery test-wq test-scrub test-sched test-rh test-top test-top-verilator tb-build-sim
 
 all: lint elab test
@@ -117,6 +117,18 @@ mutants:
 # Protocol models, outside CI
 model:
 	MODEL_BUILD_DIR=$(abspath $(BUILD))/model dv/protocol/run_models.sh
+
+# Long runs, outside CI, on the large build of the Verilator harness. Each
+# takes longer than the watchdog and cycle limits of a CI test allow.
+LONG_TB := $(BUILD)/tb/large/tb
+
+adr-during-sweep:
+	@$(MAKE) --no-print-directory TB_BUILD=$(BUILD)/tb VERILATE=verilator $(LONG_TB)
+	$(LONG_TB) --test adr_during_sweep --seed 84 --hang-cycles 4000000 --max-cycles 8000000
+
+perf-rh:
+	@$(MAKE) --no-print-directory TB_BUILD=$(BUILD)/tb VERILATE=verilator $(LONG_TB)
+	$(LONG_TB) --test perf_rh_window --seed 85 --max-cycles 25000000
 
 clean:
 	rm -rf $(BUILD)

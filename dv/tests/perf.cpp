@@ -1,6 +1,10 @@
 // Performance and refresh tests
 
 #include <algorithm>
+#include <chrono>
+#include <cstdio>
+#include <map>
+#include <vector>
 
 #include "test_util.h"
 
@@ -118,3 +122,133 @@ void refresh_debt(tb::Tb& tb, bool same_bank) {
 TB_TEST(r3_refresh_samebank) { refresh_debt(tb, true); }
 
 TB_TEST(r3_refresh_allbank) { refresh_debt(tb, false); }
+
+namespace {
+
+// ACT and PRE pairs with no column command between them, which only
+// neighbor refreshes and sweeps issue, counted per subchannel from the PHY
+class MitigationPairs {
+ public:
+  explicit MitigationPairs(tb::Tb& tb) : tb_(tb), open_(tb.build.num_subch), pairs_(tb.build.num_subch, 0) {
+    tb_.on_tick = [this] { sample(); };
+  }
+  ~MitigationPairs() { tb_.on_tick = nullptr; }
+
+  uint64_t pairs(int subch) const { return pairs_[subch]; }
+
+ private:
+  // Bank index of the subchannel: rank, bank group and bank
+  static int bank_key(int rank, int bg, int bank) { return (rank * 8 + bg) * 4 + bank; }
+
+  void close(int subch, int key) {
+    auto found = open_[subch].find(key);
+    if (found == open_[subch].end()) return;
+    if (!found->second) ++pairs_[subch];
+    open_[subch].erase(found);
+  }
+
+  void sample() {
+    for (int s = 0; s < tb_.build.num_subch; ++s) {
+      const qz::PhyOut& out = tb_.phy_pins.out[s];
+      if (out.row_valid) {
+        const int rank = out.row_rank;
+        switch (static_cast<qz::RowCmd>(out.row_cmd)) {
+          case qz::RowCmd::kAct:
+            open_[s][bank_key(rank, out.row_bg, out.row_bank)] = false;
+            break;
+          case qz::RowCmd::kPre:
+            close(s, bank_key(rank, out.row_bg, out.row_bank));
+            break;
+          case qz::RowCmd::kPreSb:
+            for (int g = 0; g < 8; ++g) close(s, bank_key(rank, g, out.row_bank));
+            break;
+          case qz::RowCmd::kPreAb:
+            for (int g = 0; g < 8; ++g)
+              for (int b = 0; b < 4; ++b) close(s, bank_key(rank, g, b));
+            break;
+          default:
+            break;
+        }
+      }
+      if (out.col_valid) {
+        const int key = bank_key(out.col_rank, out.col_bg, out.col_bank);
+        auto found = open_[s].find(key);
+        if (found != open_[s].end()) found->second = true;
+        if (out.col_ap) open_[s].erase(key);
+      }
+    }
+  }
+
+  tb::Tb& tb_;
+  std::vector<std::map<int, bool>> open_;  // open banks, and whether a column command reached them
+  std::vector<uint64_t> pairs_;
+};
+
+}  // namespace
+
+// Neighbor-refresh cost of random traffic over every bank, at the default
+// RH_THRESHOLD and RH_WINDOW, over two whole windows. Each mitigation ACT and
+// PRE pair is charged one row cycle, max(T_RC, T_RAS + T_RP), of its
+// subchannel's data bus, which is the most it can take from the bus.
+TB_TEST(perf_rh_window) {
+  const char* name = "perf_rh_window";
+  if (!tb.start()) return;
+  no_backpressure(tb);
+  tb.print_timing_set();
+  const uint64_t window = tb.reg_read(QZ_DMC_RH_WINDOW);
+  const uint32_t threshold = tb.reg_read(QZ_DMC_RH_THRESHOLD);
+  const uint64_t cycles = 2 * window;
+  const uint64_t row_cycle = std::max(tb::reg::kTimingReset[tb::reg::kRc],
+                                      tb::reg::kTimingReset[tb::reg::kRas] + tb::reg::kTimingReset[tb::reg::kRp]);
+  std::printf("%s: RH_THRESHOLD %u, RH_WINDOW %llu cycles, run of %llu cycles, row cycle %llu\n", name, threshold,
+              static_cast<unsigned long long>(window), static_cast<unsigned long long>(cycles),
+              static_cast<unsigned long long>(row_cycle));
+
+  MitigationPairs pairs(tb);
+  std::vector<uint64_t> busy_start;
+  for (int s = 0; s < tb.build.num_subch; ++s) busy_start.push_back(tb.bus_busy(s));
+  const uint64_t lines = tb.ref.capacity_bytes() / qz::kLineBytes;
+  const uint64_t start = tb.cycle;
+  const auto wall_start = std::chrono::steady_clock::now();
+  uint64_t issued = 0;
+  auto mitigation_pairs = [&] {
+    uint64_t total = 0;
+    for (int s = 0; s < tb.build.num_subch; ++s) total += pairs.pairs(s);
+    return total;
+  };
+  while (tb.cycle - start < cycles && !tb.stop_requested()) {
+    while (tb.axi.queued_ar() + tb.axi.queued_aw() < 4 && tb.axi.reads_outstanding() + tb.axi.writes_outstanding() < 64) {
+      const uint64_t line = tb.rng() % lines;
+      if (tb.rng() % 4 == 0)
+        tb.axi.write_line(static_cast<int>(issued % 64), line, tb::random_line(tb.rng));
+      else
+        read_line(tb, static_cast<int>(issued % 64), line);
+      ++issued;
+    }
+    tb.tick();
+    if ((tb.cycle - start) % 250000 == 0) {
+      const double seconds =
+          std::chrono::duration<double>(std::chrono::steady_clock::now() - wall_start).count();
+      tb.progress("%s: %llu of %llu cycles, %llu mitigation pairs, %.0f cycles per second", name,
+                  static_cast<unsigned long long>(tb.cycle - start), static_cast<unsigned long long>(cycles),
+                  static_cast<unsigned long long>(mitigation_pairs()), static_cast<double>(tb.cycle - start) / seconds);
+    }
+  }
+  const uint64_t elapsed = tb.cycle - start;
+  uint64_t busy = 0;
+  for (int s = 0; s < tb.build.num_subch; ++s) busy += tb.bus_busy(s) - busy_start[s];
+  uint32_t refreshes = 0;
+  for (int s = 0; s < tb.build.num_subch; ++s) refreshes += tb.reg_read(tb::reg::rh_mitig_count(s));
+  const uint32_t sweeps = tb.reg_read(QZ_DMC_RH_SWEEP_COUNT);
+  const double bus_cycles = static_cast<double>(elapsed) * tb.build.num_subch;
+  const double cost = static_cast<double>(mitigation_pairs() * row_cycle) / bus_cycles;
+  std::printf("%s: %llu cycles, data bus busy %.1f%%, %llu mitigation ACT and PRE pairs, RH_MITIG_COUNT %u, "
+              "RH_SWEEP_COUNT 0x%08x\n",
+              name, static_cast<unsigned long long>(elapsed), 100.0 * static_cast<double>(busy) / bus_cycles,
+              static_cast<unsigned long long>(mitigation_pairs()), refreshes, sweeps);
+  std::printf("%s: mitigation takes %.3f%% of the data-bus cycles, target 3%%\n", name, 100.0 * cost);
+  tb.check(elapsed >= cycles, "%s: the run ended after %llu of %llu cycles", name, static_cast<unsigned long long>(elapsed),
+           static_cast<unsigned long long>(cycles));
+  tb.check(cost <= 0.03, "%s: mitigation takes %.3f%% of the data-bus cycles, above the 3%% target", name, 100.0 * cost);
+  tb.drain();
+}
