@@ -213,7 +213,9 @@ uint32_t draw(std::mt19937_64& rng, uint32_t minimum, uint32_t largest) {
 // mixed traffic over several banks and ranks
 TB_TEST(random_timing) {
   Setup setup;
-  for (int i = 0; i < tb::reg::kTimingCount; ++i) setup.timing.value[i] = draw(tb.rng, tb::reg::kTimingReset[i], 255);
+  // The Write data section limits T_WL to 16
+  for (int i = 0; i < tb::reg::kTimingCount; ++i)
+    setup.timing.value[i] = draw(tb.rng, tb::reg::kTimingReset[i], i == tb::reg::kWl ? 16 : 255);
   setup.timing.refi = draw(tb.rng, tb::reg::kRefiReset, 0xffff);
   setup.timing.pd = draw(tb.rng, QZ_DMC_T_PD_RESET, 255);
   setup.same_bank = tb.rng() % 2;
