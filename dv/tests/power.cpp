@@ -363,12 +363,13 @@ TB_TEST(power_down_per_rank) {
     }
   }
 
+  const uint64_t elapsed = tb.cycle - start;
   for (int s = 0; s < tb.build.num_subch; ++s) {
     const qz::PowerExpect::RankStats& stats = watch.expect->stats(s, 1);
     tb.progress("power_down_per_rank: subchannel %d rank 1 in power-down %llu of %llu cycles (%.1f%%), %llu PDX, "
                 "%llu for refreshes, longest wake %llu cycles (limit %llu)",
-                s, static_cast<unsigned long long>(asleep[s]), static_cast<unsigned long long>(cycles),
-                100.0 * static_cast<double>(asleep[s]) / static_cast<double>(cycles),
+                s, static_cast<unsigned long long>(asleep[s]), static_cast<unsigned long long>(elapsed),
+                100.0 * static_cast<double>(asleep[s]) / static_cast<double>(elapsed),
                 static_cast<unsigned long long>(stats.pdx), static_cast<unsigned long long>(stats.refresh_wakes),
                 static_cast<unsigned long long>(longest_wake[s]), static_cast<unsigned long long>(wake_limit));
     tb.check(stats.request_wakes == 0, "power_down_per_rank: subchannel %d rank 1 woken %llu times for requests", s,
