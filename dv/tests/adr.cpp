@@ -553,6 +553,7 @@ struct Flood {
   int bank = 0;
   int base = 0;
   int rows = 24;
+  int first_id = 1;
   int next = 0;
   std::vector<tb::ReadPtr> reads;
 
@@ -563,7 +564,10 @@ struct Flood {
   void service(tb::Tb& tb) {
     reads.erase(std::remove_if(reads.begin(), reads.end(), [](const tb::ReadPtr& read) { return read->done; }),
                 reads.end());
-    while (reads.size() < 2) reads.push_back(read_line(tb, 1 + static_cast<int>(reads.size()), line(tb, base + next++ % rows)));
+    while (reads.size() < 2) {
+      const int id = first_id + next % 2;
+      reads.push_back(read_line(tb, id, line(tb, base + next++ % rows)));
+    }
   }
 };
 
@@ -646,6 +650,10 @@ TB_TEST(adr_during_sweep) {
   second.bg = 2;
   second.bank = 3;
   second.rows = tb.build.num_ranks == 2 ? 24 : 48;
+
+  // Other IDs, since the reads of the first bank wait for its sweep and R
+  // keeps the order of each ID
+  second.first_id = 3;
   second.base = 2000 + static_cast<int>(tb.rng() % 56000);
   const uint64_t second_start = tb.cycle;
   const uint64_t held_for = 4000;

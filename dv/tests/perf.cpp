@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <chrono>
 #include <cstdio>
+#include <cstdlib>
 #include <map>
 #include <vector>
 
@@ -125,26 +126,53 @@ TB_TEST(r3_refresh_allbank) { refresh_debt(tb, false); }
 
 namespace {
 
-// ACT and PRE pairs with no column command between them, which only
-// neighbor refreshes and sweeps issue, counted per subchannel from the PHY
+// ACT and PRE pairs of the refresh of neighbor rows and of sweeps, counted
+// per subchannel from the PHY. A pair is an ACT whose bank is closed again with
+// no RD or WR in between. The scheduler can give such a pair too, when it
+// closes a row opened for a request that another request overtook, but a
+// neighbor refresh activates rows P - 2, P - 1, P + 1 and P + 2 of one bank
+// in turn and a sweep every row in order. Pairs that follow each other in a
+// bank with rows one or two apart are counted as mitigation.
 class MitigationPairs {
  public:
-  explicit MitigationPairs(tb::Tb& tb) : tb_(tb), open_(tb.build.num_subch), pairs_(tb.build.num_subch, 0) {
+  explicit MitigationPairs(tb::Tb& tb)
+      : tb_(tb), banks_(tb.build.num_subch), pairs_(tb.build.num_subch, 0), other_(tb.build.num_subch, 0) {
     tb_.on_tick = [this] { sample(); };
   }
   ~MitigationPairs() { tb_.on_tick = nullptr; }
 
   uint64_t pairs(int subch) const { return pairs_[subch]; }
+  uint64_t other(int subch) const { return other_[subch]; }
 
  private:
-  // Bank index of the subchannel: rank, bank group and bank
+  struct Bank {
+    bool open = false;
+    bool column = false;
+    int row = 0;
+    int last_pair_row = -1;  // row of the previous ACT of the bank when it was a pair
+    bool last_counted = false;
+  };
+
   static int bank_key(int rank, int bg, int bank) { return (rank * 8 + bg) * 4 + bank; }
 
   void close(int subch, int key) {
-    auto found = open_[subch].find(key);
-    if (found == open_[subch].end()) return;
-    if (!found->second) ++pairs_[subch];
-    open_[subch].erase(found);
+    Bank& bank = banks_[subch][key];
+    if (!bank.open) return;
+    bank.open = false;
+    if (bank.column) {
+      bank.last_pair_row = -1;
+      return;
+    }
+    const int step = bank.last_pair_row < 0 ? 0 : std::abs(bank.row - bank.last_pair_row);
+    if (step == 1 || step == 2) {
+      pairs_[subch] += bank.last_counted ? 1 : 2;
+      if (!bank.last_counted) --other_[subch];
+      bank.last_counted = true;
+    } else {
+      ++other_[subch];
+      bank.last_counted = false;
+    }
+    bank.last_pair_row = bank.row;
   }
 
   void sample() {
@@ -153,9 +181,13 @@ class MitigationPairs {
       if (out.row_valid) {
         const int rank = out.row_rank;
         switch (static_cast<qz::RowCmd>(out.row_cmd)) {
-          case qz::RowCmd::kAct:
-            open_[s][bank_key(rank, out.row_bg, out.row_bank)] = false;
+          case qz::RowCmd::kAct: {
+            Bank& bank = banks_[s][bank_key(rank, out.row_bg, out.row_bank)];
+            bank.open = true;
+            bank.column = false;
+            bank.row = out.row_row;
             break;
+          }
           case qz::RowCmd::kPre:
             close(s, bank_key(rank, out.row_bg, out.row_bank));
             break;
@@ -172,16 +204,17 @@ class MitigationPairs {
       }
       if (out.col_valid) {
         const int key = bank_key(out.col_rank, out.col_bg, out.col_bank);
-        auto found = open_[s].find(key);
-        if (found != open_[s].end()) found->second = true;
-        if (out.col_ap) open_[s].erase(key);
+        Bank& bank = banks_[s][key];
+        bank.column = true;
+        if (out.col_ap) close(s, key);
       }
     }
   }
 
   tb::Tb& tb_;
-  std::vector<std::map<int, bool>> open_;  // open banks, and whether a column command reached them
+  std::vector<std::map<int, Bank>> banks_;
   std::vector<uint64_t> pairs_;
+  std::vector<uint64_t> other_;  // pairs of the scheduler, for the printout
 };
 
 }  // namespace
@@ -242,10 +275,13 @@ TB_TEST(perf_rh_window) {
   const uint32_t sweeps = tb.reg_read(QZ_DMC_RH_SWEEP_COUNT);
   const double bus_cycles = static_cast<double>(elapsed) * tb.build.num_subch;
   const double cost = static_cast<double>(mitigation_pairs() * row_cycle) / bus_cycles;
-  std::printf("%s: %llu cycles, data bus busy %.1f%%, %llu mitigation ACT and PRE pairs, RH_MITIG_COUNT %u, "
-              "RH_SWEEP_COUNT 0x%08x\n",
+  uint64_t other = 0;
+  for (int s = 0; s < tb.build.num_subch; ++s) other += pairs.other(s);
+  std::printf("%s: %llu cycles, data bus busy %.1f%%, %llu mitigation ACT and PRE pairs (RH_MITIG_COUNT %u, "
+              "RH_SWEEP_COUNT 0x%08x), %llu other pairs with no column command\n",
               name, static_cast<unsigned long long>(elapsed), 100.0 * static_cast<double>(busy) / bus_cycles,
-              static_cast<unsigned long long>(mitigation_pairs()), refreshes, sweeps);
+              static_cast<unsigned long long>(mitigation_pairs()), refreshes, sweeps,
+              static_cast<unsigned long long>(other));
   std::printf("%s: mitigation takes %.3f%% of the data-bus cycles, target 3%%\n", name, 100.0 * cost);
   tb.check(elapsed >= cycles, "%s: the run ended after %llu of %llu cycles", name, static_cast<unsigned long long>(elapsed),
            static_cast<unsigned long long>(cycles));
