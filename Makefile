@@ -20,6 +20,7 @@ include dv/tb/tb.mk
 include dv/model/model.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test mutants model clean \
+        formal formal-long \
         test-hmatrix test-ecc test-phy-if test-recovery test-wq test-scrub test-sched test-rh test-top test-top-verilator tb-build-sim
 
 all: lint elab test
@@ -123,6 +124,17 @@ clean:
 
 print-tools:
 	@echo $(TEAM_TOOLS)
+
+# Formal proofs of the unit checkers at small sizes; the deeper bounded runs
+# of formal-long take longer than CI allows
+FORMAL_JOBS ?= 4
+FORMAL_TIMEOUT ?= 300
+
+formal:
+	@dv/formal/run_formal.sh --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) --build $(BUILD)/formal dv/formal/jobs.txt
+
+formal-long:
+	@dv/formal/run_formal.sh --jobs $(FORMAL_JOBS) --timeout 3600 --build $(BUILD)/formal-long dv/formal/jobs_long.txt
 
 # Synthesis and layout, outside CI
 -include syn/syn.mk

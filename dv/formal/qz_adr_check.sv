@@ -46,10 +46,10 @@ module qz_adr_check #(
     end else begin
       for (int s = 0; s < NUM_SUBCH; s++) begin
         if (!idle[s]) quiet_r[s] <= '0;
-        else if (quiet_r[s] != DRAIN_SETTLE + 2) quiet_r[s] <= quiet_r[s] + 1'b1;
+        else if (int'(quiet_r[s]) != DRAIN_SETTLE + 2) quiet_r[s] <= quiet_r[s] + 1'b1;
       end
       if (!(i_adr_req && (&i_sr_done) && (&i_drain_idle))) asleep_r <= '0;
-      else if (asleep_r != DONE_WAIT + 1) asleep_r <= asleep_r + 1'b1;
+      else if (int'(asleep_r) != DONE_WAIT + 1) asleep_r <= asleep_r + 1'b1;
       req_r <= i_adr_req;
       checking_r <= 1'b1;
     end
@@ -61,10 +61,10 @@ module qz_adr_check #(
       assert (!i_adr_req || i_stop_accept);
       assert (!i_adr_done || req_r);
       for (int s = 0; s < NUM_SUBCH; s++) begin
-        assert (!i_drain_idle[s] || quiet_r[s] >= DRAIN_SETTLE);
-        assert (!(i_drain && idle[s] && quiet_r[s] >= DRAIN_SETTLE) || i_drain_idle[s]);
+        assert (!i_drain_idle[s] || int'(quiet_r[s]) >= DRAIN_SETTLE);
+        assert (!(i_drain && idle[s] && int'(quiet_r[s]) >= DRAIN_SETTLE) || i_drain_idle[s]);
       end
-      assert (asleep_r < DONE_WAIT || i_adr_done);
+      assert (int'(asleep_r) < DONE_WAIT || i_adr_done);
     end
   end
 `else
@@ -73,23 +73,23 @@ module qz_adr_check #(
   else $error("write acceptance open while the ADR request is high");
 
   a_adr_done_needs_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) checking_r && i_adr_done |-> $past(i_adr_req))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) checking_r && i_adr_done |-> req_r)
   else $error("ADR done without a request in the cycle before");
 
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_subch
     a_drain_idle_settled :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_idle[s] |-> quiet_r[s] >= DRAIN_SETTLE)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_idle[s] |-> int'(quiet_r[s]) >= DRAIN_SETTLE)
     else $error("drain-idle of subchannel %0d before its inputs settled", s);
 
     a_drain_idle_follows :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_drain && idle[s] && quiet_r[s] >= DRAIN_SETTLE |-> i_drain_idle[s])
+        i_drain && idle[s] && int'(quiet_r[s]) >= DRAIN_SETTLE |-> i_drain_idle[s])
     else $error("drain-idle of subchannel %0d missing after the settle time", s);
   end
 
   a_adr_done_follows :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_adr_req && (&i_sr_done) && (&i_drain_idle) [* DONE_WAIT] |=> i_adr_done)
+      int'(asleep_r) >= DONE_WAIT |-> i_adr_done)
   else $error("ADR done missing with every subchannel in self-refresh");
 `endif
 

@@ -1,0 +1,2 @@
+dv/formal/qz_wq_check.sv
+dv/formal/qz_wq_bind.sv

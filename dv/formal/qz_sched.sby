@@ -1,0 +1,26 @@
+[tasks]
+bmc
+long
+
+[options]
+mode bmc
+bmc: depth 12
+long: depth 20
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL --unroll-limit=100000 qz_pkg.sv qz_rank_timing.sv qz_bank_timing.sv qz_refresh.sv qz_power.sv qz_sched_arb.sv qz_sched.sv qz_sched_check.sv fv_qz_sched.sv --top fv_qz_sched
+prep -top fv_qz_sched
+
+[files]
+../../rtl/qz_pkg.sv
+../../rtl/qz_rank_timing.sv
+../../rtl/qz_bank_timing.sv
+../../rtl/qz_refresh.sv
+../../rtl/qz_power.sv
+../../rtl/qz_sched_arb.sv
+../../rtl/qz_sched.sv
+qz_sched_check.sv
+fv_qz_sched.sv
