@@ -9,3 +9,4 @@ rtl/models/fakeram7_64x25.sv
 rtl/models/fakeram7_64x256.sv
 rtl/models/fakeram7_64x28.sv
 rtl/models/fakeregfile_64x64.sv
+-f dv/formal/qz_checkers.f

@@ -6,3 +6,4 @@ rtl/qz_power.sv
 rtl/qz_sched_arb.sv
 rtl/qz_sched.sv
 dv/unit/sched/tb_sched.sv
+-f dv/formal/qz_checkers_sched.f

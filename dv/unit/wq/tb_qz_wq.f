@@ -9,3 +9,4 @@ rtl/qz_wq_merge.sv
 rtl/qz_wq_pick.sv
 rtl/qz_wq.sv
 dv/unit/wq/tb_qz_wq.sv
+-f dv/formal/qz_checkers_wq.f
