@@ -94,8 +94,6 @@ module fv_qz_sched
       .i_clk,
       .i_rst_n,
       .i_timing,
-      .i_cfg,
-      .i_running   (o_running),
       .i_start_mode,
       .i_awake_ranks,
       .i_row_issue (o_row_issue),

@@ -3,7 +3,7 @@
 module qz_recovery_check
   import qz_pkg::*;
 #(
-    parameter int LIVE_MAX = 5
+    parameter int QUEUE_DEPTH = 4
 ) (
     // Only the fields that the checks read are used
     /* verilator lint_off UNUSEDSIGNAL */
@@ -27,58 +27,69 @@ module qz_recovery_check
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  localparam int COUNT_W = $clog2(LIVE_MAX + 1);
+  localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  // Lines queued or running, oldest first, as the specification orders them
-  dram_addr_t [LIVE_MAX-1:0] live_r, live_nxt;
+  // Queued lines, oldest first, and the running isolation from its block
+  dram_addr_t [QUEUE_DEPTH-1:0] queue_r, queue_nxt;
   logic [COUNT_W-1:0] count_r, count_nxt;
+  logic run_valid_r, run_valid_nxt;
+  dram_addr_t run_addr_r, run_addr_nxt;
+  logic blk_prev_r;
   logic marked_r;
   logic checking_r;
 
   logic [2:0] take;
   dram_addr_t [2:0] take_addr;
+  logic [2:0] match;
   logic [2:0] take_new;
-  logic done_bad;
-  logic two_new;
+  logic start, start_bad, done_bad, blk_bad, two_new;
 
   // Requests taken in this cycle, highest priority first
   always_comb begin
     take[0] = i_rmw_req_valid && i_rmw_req_ready;
     take[1] = i_host_req_valid && i_host_req_ready;
-    take[2] = i_scrub_req_valid && i_scrub_req_ready && !i_drain;
+    take[2] = i_scrub_req_valid && i_scrub_req_ready;
     take_addr[0] = i_rmw_req.addr;
     take_addr[1] = i_host_req.addr;
     take_addr[2] = i_scrub_req.addr;
   end
 
-  // Release the head, then queue each taken line that is neither live nor
-  // taken by a higher port in this cycle; a line in its release cycle no
-  // longer merges
+  // Release the running line, start the oldest queued one when its block
+  // rises, then queue each taken line that matches neither the queue before
+  // this cycle nor a running line that is not released in this cycle. Scrub
+  // lines are dropped in drain, and any line when the queue is full.
   always_comb begin
-    live_nxt = live_r;
+    queue_nxt = queue_r;
     count_nxt = count_r;
-    done_bad = 1'b0;
+    run_valid_nxt = run_valid_r;
+    run_addr_nxt = run_addr_r;
     take_new = '0;
+    match = '0;
 
-    if (i_iso_done.valid) begin
-      done_bad = count_r == '0 || i_iso_done.addr != live_r[0];
-      if (count_r != '0) begin
-        for (int k = 0; k < LIVE_MAX - 1; k++) live_nxt[k] = live_r[k+1];
-        count_nxt = count_r - 1'b1;
-      end
+    done_bad = i_iso_done.valid && !(run_valid_r && i_iso_done.addr == run_addr_r);
+    if (i_iso_done.valid) run_valid_nxt = 1'b0;
+
+    start = i_blk.valid && !blk_prev_r;
+    start_bad = start && (count_r == '0 || i_blk.addr != queue_r[0]);
+    if (start && count_r != '0) begin
+      run_valid_nxt = 1'b1;
+      run_addr_nxt = queue_r[0];
+      for (int k = 0; k < QUEUE_DEPTH - 1; k++) queue_nxt[k] = queue_r[k+1];
+      count_nxt = count_r - 1'b1;
     end
+    blk_bad = i_blk.valid && !start && !(run_valid_r && i_blk.addr == run_addr_r);
 
     for (int p = 0; p < 3; p++) begin
-      if (take[p]) begin
+      match[p] = run_valid_nxt && take_addr[p] == run_addr_nxt;
+      for (int k = 0; k < QUEUE_DEPTH; k++) begin
+        if (k < int'(count_r) && queue_r[k] == take_addr[p]) match[p] = 1'b1;
+      end
+    end
+    for (int p = 0; p < 3; p++) begin
+      if (take[p] && !match[p]) begin
         take_new[p] = 1'b1;
-        for (int k = 0; k < LIVE_MAX; k++) begin
-          if (k < int'(count_nxt) && live_nxt[k] == take_addr[p]) take_new[p] = 1'b0;
-        end
-        for (int q = 0; q < p; q++) begin
-          if (take[q] && take_addr[q] == take_addr[p]) take_new[p] = 1'b0;
-        end
-        if (take_new[p] && int'(count_nxt) < LIVE_MAX) begin
-          live_nxt[count_nxt] = take_addr[p];
+        if (int'(count_nxt) < QUEUE_DEPTH && !(i_drain && p == 2)) begin
+          queue_nxt[count_nxt] = take_addr[p];
           count_nxt = count_nxt + 1'b1;
         end
       end
@@ -89,13 +100,19 @@ module qz_recovery_check
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r <= '0;
+      queue_r <= '0;
       count_r <= '0;
+      run_valid_r <= 1'b0;
+      run_addr_r <= '0;
+      blk_prev_r <= 1'b0;
       marked_r <= 1'b0;
       checking_r <= 1'b0;
     end else begin
-      live_r <= live_nxt;
+      queue_r <= queue_nxt;
       count_r <= count_nxt;
+      run_valid_r <= run_valid_nxt;
+      run_addr_r <= run_addr_nxt;
+      blk_prev_r <= i_blk.valid;
       if (i_iso_done.valid) marked_r <= 1'b0;
       else if (i_mark_set.valid) marked_r <= 1'b1;
       checking_r <= 1'b1;
@@ -108,15 +125,17 @@ module qz_recovery_check
       assert (!done_bad);
       assert (!two_new);
       assert (!i_iso_done.valid || !i_blk.valid);
-      assert (!i_blk.valid || (count_r != '0 && i_blk.addr == live_r[0]));
+      assert (!start_bad);
+      assert (!blk_bad);
       assert (!(i_rec_col.valid && i_rec_col_take) || (i_blk.valid && i_blk.addr == i_rec_col.addr));
       assert (!i_mark_set.valid || (!marked_r && i_blk.valid));
+      cover (i_iso_done.valid);
     end
   end
 `else
   a_done_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) checking_r |-> !done_bad)
-  else $error("isolation of line %h ended out of order or twice", i_iso_done.addr);
+  else $error("isolation of line %h ended without running", i_iso_done.addr);
 
   a_one_new_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) checking_r |-> !two_new)
@@ -126,9 +145,12 @@ module qz_recovery_check
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_iso_done.valid |-> !i_blk.valid)
   else $error("line block still high in the release cycle");
 
+  a_start_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) checking_r |-> !start_bad)
+  else $error("isolation of line %h started out of request order", i_blk.addr);
+
   a_blk_running_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      checking_r && i_blk.valid |-> count_r != '0 && i_blk.addr == live_r[0])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) checking_r |-> !blk_bad)
   else $error("line block on %h, not the running isolation", i_blk.addr);
 
   a_blk_covers_col :

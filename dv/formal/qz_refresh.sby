@@ -1,10 +1,13 @@
 [tasks]
+cover
 bmc
 long
 
 [options]
-mode bmc
+~cover: mode bmc
+cover: mode cover
 bmc: depth 40
+cover: depth 40
 long: depth 72
 
 [engines]

@@ -44,7 +44,10 @@ module qz_refresh_check
 
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
-    if (i_rst_n) assert (!debt_over);
+    if (i_rst_n) begin
+      assert (!debt_over);
+      cover (debt_r == $signed(DEBT_W'(QUARTERS * (int'(i_postpone) + 1))));
+    end
   end
 `else
   a_refresh_debt :

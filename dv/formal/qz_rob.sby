@@ -1,10 +1,13 @@
 [tasks]
+cover
 bmc
 long
 
 [options]
-mode bmc
+~cover: mode bmc
+cover: mode cover
 bmc: depth 12
+cover: depth 12
 long: depth 20
 
 [engines]

@@ -65,6 +65,7 @@ module qz_rob_check #(
     if (i_rst_n && checking_r) begin
       assert (!bad_extra);
       assert (!bad_order);
+      cover (pop && count_r > 1);
     end
   end
 `else

@@ -6,8 +6,6 @@ bind qz_sched qz_sched_check #(
     .i_clk        (i_clk),
     .i_rst_n      (i_rst_n),
     .i_timing     (i_timing),
-    .i_cfg        (i_cfg),
-    .i_running    (o_running),
     .i_start_mode (i_start_mode),
     .i_awake_ranks(i_awake_ranks),
     .i_row_issue  (o_row_issue),

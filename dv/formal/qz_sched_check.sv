@@ -10,8 +10,6 @@ module qz_sched_check
     input logic       i_clk,
     input logic       i_rst_n,
     input timing_t    i_timing,
-    input sched_cfg_t i_cfg,
-    input logic       i_running,
     input start_mode_e i_start_mode,
     input logic [NUM_RANKS-1:0] i_awake_ranks,
     input row_issue_t i_row_issue,
@@ -20,8 +18,6 @@ module qz_sched_check
 );
 
   localparam int WAIT_W = TIMING_W + 2;
-  localparam int DEBT_W = REFI_W;
-  localparam int SB_PER_REF = BANKS_PER_BG;
 
   typedef logic [WAIT_W-1:0] wait_t;
 
@@ -46,9 +42,6 @@ module qz_sched_check
   rank_mode_e [MAX_RANKS-1:0] mode_r;
   wait_t rtw_r;
 
-  // Refresh debt seen at the ports, in quarters of an interval
-  logic [MAX_RANKS-1:0][REFI_W-1:0] refi_r;
-  logic signed [MAX_RANKS-1:0][DEBT_W-1:0] debt_r;
   logic checking_r;
 
   // Decoded commands
@@ -60,7 +53,6 @@ module qz_sched_check
 
   // Violations found in this cycle
   logic bad_act, bad_pre, bad_ref, bad_power, bad_asleep, bad_rd, bad_wr, bad_same_cycle;
-  logic [MAX_RANKS-1:0] debt_over;
   wait_t ap_pre;
   logic started_r;
 
@@ -329,33 +321,6 @@ module qz_sched_check
     end
   end
 
-  // Count the intervals of each awake rank from start-up, and its refreshes
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      refi_r <= '0;
-      debt_r <= '0;
-    end else begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        if (!i_running || mode_r[r] == RANK_SR) begin
-          refi_r[r] <= '0;
-          debt_r[r] <= '0;
-        end else begin
-          refi_r[r] <= (refi_r[r] + 1'b1 >= i_timing.refi) ? '0 : refi_r[r] + 1'b1;
-          debt_r[r] <= debt_r[r] + ((refi_r[r] + 1'b1 >= i_timing.refi) ? DEBT_W'(SB_PER_REF) : '0) -
-              ((is_refab && int'(row_rank) == r) ? DEBT_W'(SB_PER_REF) : '0) -
-              ((is_refsb && int'(row_rank) == r) ? DEBT_W'(1) : '0);
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int r = 0; r < MAX_RANKS; r++) begin
-      debt_over[r] = r < NUM_RANKS &&
-          debt_r[r] > $signed(DEBT_W'(SB_PER_REF * (int'(i_cfg.ref_postpone) + 1)));
-    end
-  end
-
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
     if (i_rst_n && checking_r) begin
@@ -367,7 +332,7 @@ module qz_sched_check
       assert (!bad_rd);
       assert (!bad_wr);
       assert (!bad_same_cycle);
-      assert (debt_over == '0);
+      cover (is_rd || is_wr);
     end
   end
 `else
@@ -402,10 +367,6 @@ module qz_sched_check
   a_same_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) checking_r |-> !bad_same_cycle)
   else $error("row and column commands collide in one cycle");
-
-  a_refresh_debt :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) checking_r |-> debt_over == '0)
-  else $error("refresh debt past the postponement limit");
 `endif
 
 endmodule

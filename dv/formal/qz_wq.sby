@@ -1,10 +1,13 @@
 [tasks]
+cover
 bmc
 long
 
 [options]
-mode bmc
+~cover: mode bmc
+cover: mode cover
 bmc: depth 8
+cover: depth 8
 long: depth 14
 
 [engines]

@@ -29,11 +29,12 @@ module qz_wq_check
 
   localparam int BYTE_IDX_W = $clog2(LINE_BYTES);
 
-  // Tracked line and byte. The proof leaves them free; in simulation each
-  // accepted line is tracked in turn, from its first set byte, once the line
+  // Tracked line and byte. The proof leaves them free. In simulation a line
+  // is tracked from an accepted write, with its first set byte, once the line
   // tracked before has been written.
-  dram_addr_t track_addr_r;
-  logic [BYTE_IDX_W-1:0] track_byte_r;
+  dram_addr_t track_addr_r, track_addr;
+  logic [BYTE_IDX_W-1:0] track_byte_r, track_byte;
+  logic retrack;
 
   logic pending_r;
   logic byte_set_r;
@@ -54,11 +55,28 @@ module qz_wq_check
 
   always_comb begin
     accept = i_wr_valid && i_wr_ready;
-    accept_track = accept && i_wr_line.addr == track_addr_r;
-    accept_byte = accept_track && i_wr_line.strb[track_byte_r];
     take_wr = i_wr_col_take && i_wr_col_cand.valid;
-    take_track = take_wr && i_wr_col_cand.addr == track_addr_r;
-    take_rmw_track = i_rmw_col_take && i_rmw_col_cand.valid && i_rmw_col_cand.addr == track_addr_r;
+
+    // Move to a new line only while nothing of the tracked one is in flight
+    // and no WR is taken
+    track_addr = track_addr_r;
+    track_byte = track_byte_r;
+`ifdef FORMAL
+    retrack = 1'b0;
+`else
+    retrack = accept && !pending_r && byte_due_r == '0 && !rmw_out_r && !take_wr;
+    if (retrack) begin
+      track_addr = i_wr_line.addr;
+      for (int k = LINE_BYTES - 1; k >= 0; k--) begin
+        if (i_wr_line.strb[k]) track_byte = BYTE_IDX_W'(k);
+      end
+    end
+`endif
+
+    accept_track = accept && i_wr_line.addr == track_addr;
+    accept_byte = accept_track && i_wr_line.strb[track_byte];
+    take_track = take_wr && i_wr_col_cand.addr == track_addr;
+    take_rmw_track = i_rmw_col_take && i_rmw_col_cand.valid && i_rmw_col_cand.addr == track_addr;
     rmw_back = i_dec_valid && i_dec_line.src == SRC_RMW && rmw_out_r && i_dec_line.idx == rmw_slot_r;
     data_byte = i_wr_data.data[track_byte_r*8+:8];
     wr_bank = {i_wr_col_cand.addr.rank, i_wr_col_cand.addr.bg, i_wr_col_cand.addr.bank};
@@ -67,9 +85,9 @@ module qz_wq_check
     bad_dup_write = take_track && !pending_r;
 
     // Write data comes two cycles after each take and holds the last byte
-    // accepted for the line before its take
+    // accepted for the line before its take, unless the line is poisoned
     bad_data_slot = i_wr_data_valid != data_due_r[1];
-    bad_lost_byte = byte_due_r[1] && data_byte != byte_exp_r[1];
+    bad_lost_byte = byte_due_r[1] && !i_wr_data.poison && data_byte != byte_exp_r[1];
 
     // A WR goes to the open row of its line
     bad_row = take_wr && !(i_bank_state[wr_bank].open && i_bank_state[wr_bank].row == i_wr_col_cand.addr.row);
@@ -96,11 +114,9 @@ module qz_wq_check
     if (!i_rst_n) begin
       track_addr_r <= '0;
       track_byte_r <= '0;
-    end else if (accept && !pending_r && !byte_due_r[0] && !rmw_out_r && !take_track) begin
-      track_addr_r <= i_wr_line.addr;
-      for (int k = LINE_BYTES - 1; k >= 0; k--) begin
-        if (i_wr_line.strb[k]) track_byte_r <= BYTE_IDX_W'(k);
-      end
+    end else begin
+      track_addr_r <= track_addr;
+      track_byte_r <= track_byte;
     end
   end
 `endif
@@ -125,7 +141,7 @@ module qz_wq_check
       else if (take_track) pending_r <= 1'b0;
       if (accept_byte) begin
         byte_set_r <= 1'b1;
-        byte_r <= i_wr_line.data[track_byte_r*8+:8];
+        byte_r <= i_wr_line.data[track_byte*8+:8];
       end else if (take_track) begin
         byte_set_r <= 1'b0;
       end
@@ -156,6 +172,7 @@ module qz_wq_check
       assert (!bad_empty);
       assert (!bad_slot_reuse);
       assert (!bad_rmw_twice);
+      cover (take_track && byte_set_r);
     end
   end
 `else

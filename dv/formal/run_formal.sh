@@ -4,8 +4,9 @@
 # Usage: run_formal.sh [--jobs N] [--build DIR] [--timeout S] LIST
 # A list line is: job file, task, then optionally "known: <reason>". A job
 # passes only when the proof tool reports PASS for its task. A failure, an
-# engine that gives up, a crash or a time-out fails the run; a known job is
-# reported as KFAIL or KPASS and left out of the count.
+# engine that gives up, a crash or a time-out fails the run. A known job that
+# fails with a counterexample is reported as KFAIL, one that passes as KPASS,
+# and both are left out of the count.
 
 set -u
 jobs=2
@@ -84,9 +85,12 @@ for entry in "${names[@]}"; do
   if [[ $is_known -eq 1 ]]; then
     if [[ $status == PASS ]]; then
       echo "formal: KPASS $job $task, $kind, ${seconds} s (known issue no longer seen)"
-    else
-      echo "formal: KFAIL $job $task, $kind, ${seconds} s ($status)"
+    elif [[ $status == FAIL ]]; then
+      echo "formal: KFAIL $job $task, $kind, ${seconds} s"
       kfail=$((kfail + 1))
+    else
+      echo "formal: $status $job $task (known failing, but the counterexample was not found), log $build/$name.log"
+      failed=$((failed + 1))
     fi
   elif [[ $status == PASS ]]; then
     echo "formal: PASS $job $task, $kind, ${seconds} s"
