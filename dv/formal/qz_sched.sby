@@ -1,4 +1,6 @@
 [tasks]
+# The task progress, for the bounded progress of the livelock fix, is added
+# with that fix
 cover
 bmc
 long
