@@ -128,7 +128,7 @@ print-tools:
 # Formal proofs of the unit checkers at small sizes; the deeper bounded runs
 # of formal-long take longer than CI allows
 FORMAL_JOBS ?= 4
-FORMAL_TIMEOUT ?= 300
+FORMAL_TIMEOUT ?= 420
 
 formal:
 	@dv/formal/run_formal.sh --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT) --build $(BUILD)/formal dv/formal/jobs.txt

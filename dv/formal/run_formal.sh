@@ -34,16 +34,15 @@ fi
 # Run one job in the background and leave its result in a file
 run_job() {
   local job=$1 task=$2 name=$3
-  local dir=$build/$name start end status
+  local dir=$build/$name start end status rc
   rm -rf "$dir"
   start=$(date +%s)
   (cd "$here" && timeout "$limit" sby -f "$job" "$task" -d "$dir" >"$build/$name.log" 2>&1)
+  rc=$?
   end=$(date +%s)
   status=$(cat "$dir/status" 2>/dev/null | awk '{print $1}')
   [[ -n "$status" ]] || status=ERROR
-  if grep -q "Keyboard interrupt\|timeout" "$build/$name.log" || [[ $((end - start)) -ge $limit ]]; then
-    status=TIMEOUT
-  fi
+  [[ $rc -ne 124 ]] || status=TIMEOUT
   echo "$status $((end - start))" >"$build/$name.result"
 }
 

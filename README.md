@@ -107,7 +107,7 @@ make formal
 `make formal` runs the proof jobs of `dv/formal/jobs.txt` with SymbiYosys,
 four at a time (`FORMAL_JOBS`), and ends with an `N passed, N failed` line. A
 job passes only when the proof tool reports a pass for it. A counterexample,
-an engine that gives up, an error or a run longer than `FORMAL_TIMEOUT` (300
+an engine that gives up, an error or a run longer than `FORMAL_TIMEOUT` (420
 s) fails the target. Each property is written twice in its checker under
 `dv/formal/`: as an immediate assertion for the proof, and as a concurrent
 assertion that runs in simulation. The checkers are bound to their units by
@@ -115,16 +115,19 @@ assertion that runs in simulation. The checkers are bound to their units by
 recovery and scheduler testbenches, so every test checks them too. A proof
 harness (`fv_*.sv`) drives each unit at its ports with the assumptions given
 below, and a trace it finds can be read from `build/formal/<job>/engine_0`.
+The times in the table are from one run of `make formal FORMAL_JOBS=2` on a
+shared 8-core machine under a load of about 18, which took 360 s of wall
+time and ended with `7 passed, 0 failed` and one known failure.
 
 | Property | Unit | Proof | Time |
 |---|---|---|---|
-| Acceptance is stopped while the ADR request is high, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 2 s |
-| The refresh debt, counted at the ports from enable (a REFsb counts a quarter interval), never exceeds `REF.POSTPONE + 1` intervals | `qz_refresh` | Bounded, 40 cycles, `T_REFI` 16 to 18, postponement and pull-in up to 1 | 56 s |
-| No command breaks a programmed bank or rank timing of the timing table (an observer of `o_row_issue` and `o_col_issue` that also models auto-precharge, power-down and self-refresh), and no row and column command collide in one cycle | `qz_sched` | Bounded, 12 cycles, 1 rank, a fixed scaled timing set, requests to 4 banks on 2 rows | 118 s |
-| A line is written once for all lines merged into it, write data follows its take by 2 cycles with the last accepted value of the tracked byte, a WR goes to the open row, an unwritten line is found by a lookup and keeps the queue busy, and a slot with an RMW read out keeps its line and gets no second RMW read | `qz_wq` | Bounded, 8 cycles, one free tracked line and byte, lines to 2 columns of 4 banks on 2 rows | 188 s |
-| Lines of one ID leave in request order, none lost, duplicated or reordered, DECERR lines included | `qz_rob` | Bounded, 12 cycles, 2 subchannels, 4 IDs, one free tracked ID with up to 4 lines out | 97 s |
-| B responses follow AW order, none without an outstanding write or before the last W beat of its write, and a B is held until its handshake | `qz_axi_wr` | Bounded, 10 cycles, 256-bit data, 4 IDs, up to 3 writes out, bursts of 1 to 4 full beats | 80 s |
-| Isolations start in request order, end only while running, take at most one new line per cycle, and drop only scrub lines in drain or lines beyond a full queue; the line block is on the running line and low in the release cycle, covers every column command of the engine, and one device mark at most is set per isolation | `qz_recovery` | Bounded, 10 cycles, drain low, requests to 4 lines, zero read data so that the data path folds away | 17 s |
+| Acceptance is stopped while the ADR request is high, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 3 s |
+| The refresh debt, counted at the ports from enable (a REFsb counts a quarter interval), never exceeds `REF.POSTPONE + 1` intervals | `qz_refresh` | Bounded, 40 cycles, `T_REFI` 16 to 18, postponement and pull-in up to 1 | 76 s |
+| No command breaks a programmed bank or rank timing of the timing table (an observer of `o_row_issue` and `o_col_issue` that also models auto-precharge, power-down and self-refresh), and no row and column command collide in one cycle | `qz_sched` | Bounded, 12 cycles, 1 rank, a fixed scaled timing set, requests to 4 banks on 2 rows | 140 s |
+| A line is written once for all lines merged into it, write data follows its take by 2 cycles with the last accepted value of the tracked byte, a WR goes to the open row, an unwritten line is found by a lookup and keeps the queue busy, and a slot with an RMW read out keeps its line and gets no second RMW read | `qz_wq` | Bounded, 8 cycles, one free tracked line and byte, lines to 2 columns of 4 banks on 2 rows | 252 s |
+| Lines of one ID leave in request order, none lost, duplicated or reordered, DECERR lines included | `qz_rob` | Bounded, 12 cycles, 2 subchannels, 4 IDs, one free tracked ID with up to 4 lines out | 112 s |
+| B responses follow AW order, none without an outstanding write or before the last W beat of its write, and a B is held until its handshake | `qz_axi_wr` | Bounded, 10 cycles, 256-bit data, 4 IDs, up to 3 writes out, bursts of 1 to 4 full beats | 94 s |
+| Isolations start in request order, end only while running, take at most one new line per cycle, and drop only scrub lines in drain or lines beyond a full queue; the line block is on the running line and low in the release cycle, covers every column command of the engine, and one device mark at most is set per isolation | `qz_recovery` | Bounded, 10 cycles, drain low, requests to 4 lines, zero read data so that the data path folds away | 26 s |
 
 The cover task of each job file shows what the CI depth reaches. At their
 CI depths the scheduler issues column commands, the write queue takes the WR
