@@ -124,10 +124,17 @@ time and ended with `7 passed, 0 failed` and one known failure.
 | Acceptance is stopped while the ADR request is high, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 3 s |
 | The refresh debt, counted at the ports from enable (a REFsb counts a quarter interval), never exceeds `REF.POSTPONE + 1` intervals | `qz_refresh` | Bounded, 40 cycles, `T_REFI` 16 to 18, postponement and pull-in up to 1 | 76 s |
 | No command breaks a programmed bank or rank timing of the timing table (an observer of `o_row_issue` and `o_col_issue` that also models auto-precharge, power-down and self-refresh), and no row and column command collide in one cycle | `qz_sched` | Bounded, 12 cycles, 1 rank, a fixed scaled timing set, requests to 4 banks on 2 rows | 140 s |
-| A line is written once for all lines merged into it, write data follows its take by 2 cycles with the last accepted value of the tracked byte, a WR goes to the open row, an unwritten line is found by a lookup and keeps the queue busy, and a slot with an RMW read out keeps its line and gets no second RMW read | `qz_wq` | Bounded, 8 cycles, one free tracked line and byte, lines to 2 columns of 4 banks on 2 rows | 252 s |
+| A line is written once for all lines merged into it, write data follows its take by 2 cycles with the last accepted value of the tracked byte, a WR goes to the open row, an unwritten line is found by a lookup and keeps the queue busy, and a slot with an RMW read out keeps its line and gets no second RMW read | `qz_wq` | Bounded, 8 cycles, one free tracked line and byte, lines to 2 columns of 4 banks on 2 rows, clean RMW data, no forward and no isolation | 252 s |
 | Lines of one ID leave in request order, none lost, duplicated or reordered, DECERR lines included | `qz_rob` | Bounded, 12 cycles, 2 subchannels, 4 IDs, one free tracked ID with up to 4 lines out | 112 s |
 | B responses follow AW order, none without an outstanding write or before the last W beat of its write, and a B is held until its handshake | `qz_axi_wr` | Bounded, 10 cycles, 256-bit data, 4 IDs, up to 3 writes out, bursts of 1 to 4 full beats | 94 s |
-| Isolations start in request order, end only while running, take at most one new line per cycle, and drop only scrub lines in drain or lines beyond a full queue; the line block is on the running line and low in the release cycle, covers every column command of the engine, and one device mark at most is set per isolation | `qz_recovery` | Bounded, 10 cycles, drain low, requests to 4 lines, zero read data so that the data path folds away | 26 s |
+| Isolations start in request order, end only while running, take at most one new line per cycle, and drop only scrub lines in drain or lines beyond a full queue; the line block is on the running line and low in the release cycle, covers every column command of the engine, and one device mark at most is set per isolation | `qz_recovery` | Bounded, 10 cycles, drain low, requests to 4 lines, every bank open, `T_WL` 1, zero read data so that the data path folds away | 26 s |
+
+With the checkers bound, `make test-wq` ended with `4015304 passed, 0
+failed`, `make test-sched` with `22 passed, 0 failed` and `make
+test-recovery` with `618822 passed, 0 failed` over its four seeds, with no
+assertion failure. The top-level tests of the small build ran on the
+Verilator harness with every checker bound; the large build and the
+simulator's harness were not run with them.
 
 The cover task of each job file shows what the CI depth reaches. At their
 CI depths the scheduler issues column commands, the write queue takes the WR
@@ -143,9 +150,11 @@ recovery engine and 72 for the refresh machine) and the cover tasks. It is
 outside CI because it takes longer than CI allows, and it was not run as a
 whole.
 
-Only simulated are the refresh debt at the scheduler's ports (checked at the
-refresh machine instead), the per-ID order of R beats in `qz_axi_rd`, and
-the recovery properties in drain mode. Their proof, the task `drain` of
+The R beats of `qz_axi_rd` have no checker of their own; their per-ID order
+rests on the reorder buffer's proof and the reference model of the top-level
+tests. The refresh debt is checked at the refresh machine, not at the
+scheduler's ports. The recovery properties in drain mode are only simulated.
+Their proof, the task `drain` of
 `dv/formal/qz_recovery.sby`, finds an isolation request taken while `i_drain`
 is high that is passed over by a later request. It is listed as known in
 `dv/formal/jobs.txt`, reported as `KFAIL`, and described in
