@@ -132,9 +132,10 @@ time and ended with `7 passed, 0 failed` and one known failure.
 With the checkers bound, `make test-wq` ended with `4015304 passed, 0
 failed`, `make test-sched` with `22 passed, 0 failed` and `make
 test-recovery` with `618822 passed, 0 failed` over its four seeds, with no
-assertion failure. The top-level tests of the small build ran on the
-Verilator harness with every checker bound; the large build and the
-simulator's harness were not run with them.
+assertion failure. The small build's lines of the top-level test list ran on the Verilator
+harness with every checker bound and ended with `70 passed, 0 failed` (one
+line belongs to the simulator's harness). The large build and the
+simulator's harness were not run with the checkers.
 
 The cover task of each job file shows what the CI depth reaches. At their
 CI depths the scheduler issues column commands, the write queue takes the WR
