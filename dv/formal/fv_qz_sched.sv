@@ -74,11 +74,9 @@ module fv_qz_sched
   col_issue_t o_col_issue;
 
   logic init_r = 1'b1;
-  timing_t timing_r;
   sched_cfg_t cfg_r;
   start_mode_e start_mode_r;
   logic [NUM_RANKS-1:0] awake_ranks_r;
-  logic [PD_IDLE_W-1:0] pd_idle_r;
   logic phy_init_done_r;
 
   function automatic logic in_reach(input dram_addr_t addr);
@@ -103,11 +101,9 @@ module fv_qz_sched
   // Hold the settings of the first cycle
   always_ff @(posedge i_clk) begin
     init_r <= 1'b0;
-    timing_r <= i_timing;
     cfg_r <= i_cfg;
     start_mode_r <= i_start_mode;
     awake_ranks_r <= i_awake_ranks;
-    pd_idle_r <= i_pd_idle;
     phy_init_done_r <= i_phy_init_done;
   end
 
@@ -118,11 +114,9 @@ module fv_qz_sched
     if (init_r) assume (!i_rst_n);
     else begin
       assume (i_rst_n);
-      assume (i_timing == timing_r);
       assume (i_cfg == cfg_r);
       assume (i_start_mode == start_mode_r);
       assume (i_awake_ranks == awake_ranks_r);
-      assume (i_pd_idle == pd_idle_r);
       assume (!phy_init_done_r || i_phy_init_done);
     end
     assume (i_enable);
