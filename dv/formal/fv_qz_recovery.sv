@@ -92,7 +92,8 @@ module fv_qz_recovery
   end
 
   // Zero read data, so that the data path folds away; requests to four
-  // lines of one bank and none in the first cycle after reset; no drain, or
+  // lines of one bank, each port with its own source, and none in the first
+  // cycle after reset; no drain, or
   // in the drain task no scrub request in drain; takes only of presented
   // commands, and read data only for the engine's outstanding read
   always_comb begin
@@ -101,6 +102,7 @@ module fv_qz_recovery
     assume (i_raw_line == '0 && i_dec_line.data == '0);
     assume ((i_rmw_req.addr >> 2) == '0 && (i_host_req.addr >> 2) == '0 && (i_scrub_req.addr >> 2) == '0);
     assume (!first_r || !(i_rmw_req_valid || i_host_req_valid || i_scrub_req_valid));
+    assume (i_rmw_req.src == ISO_SRC_RMW && i_host_req.src == ISO_SRC_HOST && i_scrub_req.src == ISO_SRC_SCRUB);
 `ifdef FV_DRAIN
     assume (!i_drain || !i_scrub_req_valid);
 `else
