@@ -662,6 +662,109 @@ The other requesters share the command slots in a fixed priority: a forced
 refresh, then ADR drain work, row-hammer mitigation, ECC recovery, host
 requests, scrub and power-down.
 
+Row ownership
+~~~~~~~~~~~~~
+
+A row opened by an ACT of the read queue, the write queue or the scrubber
+belongs to the request that opened it, named by its requester and its queue
+entry. While the row belongs to the request, no PRE of the read queue, the
+write queue or the scrubber goes to its bank, and no refresh below its
+postponement limit precharges the bank. Without this rule two urgent requests
+to other rows of one bank (for example a starved read and an RMW read that a
+host read waits on) can precharge each other's row before its column command
+whenever ``T_RCD`` is longer than ``T_RAS``, and neither ever issues.
+
+The row stops belonging to the request in the first cycle in which one of
+these holds:
+
+* The request's column command has issued.
+* The bank has closed. While the row belongs to a request, only a forced
+  refresh, power control, the tracker or the recovery engine can close it,
+  because the request's own row hit keeps auto-precharge off the column
+  commands of other requests to the row.
+* The direction no longer allows the request's column command: a host read
+  in write mode or during an ADR drain, a write-queue request whose ACT issued
+  in write mode once the direction is read, or a scrub read during an ADR
+  drain.
+* ``T_RCD + T_MAX + 8`` cycles have passed since the ACT, where ``T_MAX`` is
+  the longest programmed timing other than ``T_REFI``.
+
+The time limit frees a bank whose request can no longer use it in the current
+direction without the controller seeing it, such as a partial write that a
+later host write completes between its RMW read's ACT and the RMW read, and
+which then waits for write mode as a full write.
+
+Progress bound
+~~~~~~~~~~~~~~
+
+Once a host request has opened its bank, its column command issues within
+``(RQ_DEPTH + WQ_DEPTH + 1) * (6 * T_MAX + 16)`` counted cycles, with
+``RQ_DEPTH`` and ``WQ_DEPTH`` the entries of the read queue and the write
+queue of a subchannel (64 each). The request may lose its row and open it
+again in that time. Every cycle is counted except one in which:
+
+* a column command issues, to any bank,
+* the request's column command is not allowed: a host read in write mode or
+  during an ADR drain, a write-queue request in read mode while the write
+  queue offers no RMW read, a read while the PHY has no read credit, or any
+  request while an isolation blocks a line of the subchannel,
+* its bank is held by the tracker or the recovery engine, or reserved by a
+  forced refresh, or its rank is held by power control.
+
+A forced refresh takes a rank at most once per ``T_REFI``, so the bound
+assumes ``T_REFI`` longer than ``T_WR + T_RP + T_RFC + T_RCD + T_MAX + 8``
+(with ``REF.SAMEBANK``, ``T_WR + 4 * (T_RP + T_RFCSB) + T_RCD + T_MAX + 8``).
+With a shorter ``T_REFI`` refresh alone fills the rank, and the refresh debt
+limit cannot hold either.
+
+Requesters that close a row
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every requester that can close a row under a request that waits for it
+lets that request progress, by the rule in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester that closes the row
+     - Rule that prevents a livelock
+   * - Another host request, of either queue
+     - Row ownership. A request can close the row only after the owner's
+       column command, which is progress, or once the owner can no longer
+       use it. Each round therefore serves a request, and the oldest request
+       to the bank is served once the older ones are.
+   * - Scrub read
+     - Row ownership applies in both directions, so a scrub read and a host
+       request never undo each other. A scrub read closes a row with pending
+       hits only after it has waited ``STARVE_CAP`` cycles.
+   * - Forced refresh
+     - It reserves its banks, closes them once and issues its REF, after
+       which the reservation ends. It takes a rank at most once per
+       ``T_REFI``, so a request that loses its row opens it again and has the
+       rest of the interval for its column command.
+   * - Refresh below its postponement limit
+     - It precharges no bank whose row belongs to a request or is held, and
+       it runs only in a pause of the rank's work.
+   * - ADR drain
+     - Host reads and scrub reads stop and the drain issues writes and RMW
+       reads under row ownership. PREab and SRE come only when no write,
+       isolation or neighbor refresh is left, so they close no row that a
+       request waits for.
+   * - Row-hammer mitigation
+     - The tracker holds its bank from the trigger to its last PRE and no
+       other requester opens it meanwhile. A neighbor refresh ends after four
+       ACT and PRE pairs, and a sweep after 65,536. A new trigger needs at
+       least 16 counted ACTs of one row, so the requests of the bank get
+       their rows between triggers.
+   * - Recovery engine
+     - It holds the bank of the isolated line, so no lower requester opens
+       or closes it and a lower requester's column command to it carries no
+       auto-precharge. An isolation is a fixed sequence of reads and writes
+       of one line, so the hold ends.
+   * - Power control
+     - PDE goes only to a rank with every bank closed and no request
+       pending. PREab and SRE of an ADR come after the drain has finished.
+
 Refresh
 -------
 
@@ -682,7 +785,9 @@ is precharged. With ``REF.SAMEBANK`` set, a refresh interval is served by four
 REFsb commands, to bank index 0, 1, 2 and 3 in turn, each after a PREsb of that
 bank index (or with the bank index already closed). A forced refresh reserves
 its banks (the rank for REFab, the bank index for REFsb), and no requester
-below it activates a reserved bank until the REF has issued.
+below it activates a reserved bank until the REF has issued. A refresh below
+its postponement limit does not precharge a bank whose row belongs to a
+request (see Row ownership) or that the tracker or the recovery engine holds.
 
 ECC
 ---
@@ -1078,11 +1183,13 @@ than ``T_CPDED`` and ``T_PD`` after PDE, as soon as any requester needs it, a
 refresh falls due, or an ADR starts. No command goes to the rank for ``T_XP``
 after PDX. A rank in power-down does not pull refreshes in.
 
-The queues of a subchannel are shared by its ranks, so a request waiting in
-either queue counts as a queued request for every rank of the subchannel. A
-rank therefore enters power-down only when both queues are empty, and any
-request that arrives wakes every rank of the subchannel that is in
-power-down. A refresh that is owed also keeps a rank out of power-down.
+Each queue reports for every rank whether it holds a request for that rank,
+including reads that wait for an isolation and RMW reads. A rank enters
+power-down only when neither queue of its subchannel holds a request for it,
+and a queued request wakes only the rank it needs. The other requesters name
+their rank in the same way. Reads in flight and pending write data are seen
+for the whole subchannel, because the PHY interface does not tell the ranks
+apart. A refresh that is owed also keeps a rank out of power-down.
 
 Registers
 ---------

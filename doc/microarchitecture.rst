@@ -148,7 +148,9 @@ which is the entry's own address while the entry is live.
        command, so that a younger request cannot overtake an older one.
        ``can_rd`` and ``can_wr`` also require an open bank. ``can_act``
        requires a closed bank that is not reserved by refresh or held by
-       another requester.
+       another requester. ``can_pre`` is held low while the bank's row
+       belongs to a request (see Requesters of the command slots), so a
+       queue does not pick a PRE that the scheduler would refuse.
    * - ``row_bcast_valid``, ``row_bcast``
      - scheduler to queues
      - The row command issued in this cycle (``row_issue_t``). ACT sets the
@@ -185,6 +187,12 @@ which is the entry's own address while the entry is live.
      - queues to scheduler
      - ``qz_rq``: number of DRAM-bound reads and ``starved``. ``qz_wq``:
        occupancy and ``aged``.
+   * - ``rank_pending``
+     - each queue to scheduler
+     - One registered bit per rank, high while the queue holds a request for
+       that rank, including reads that wait for an isolation and RMW reads.
+       The scheduler takes them as ``i_rq_rank_pending`` and
+       ``i_wq_rank_pending`` for power-down.
 
 A row command and a column command never go to the same bank in one cycle, and
 a column command never goes to a rank that receives PREab, REFab, SRE or PDE in
@@ -283,6 +291,21 @@ broadcast.
 Drain mode (``i_drain``) forces write mode, refuses host RD, ACT and PRE of
 the read queue, and refuses scrub requests. RMW reads and everything above
 the host in priority go on.
+
+``qz_sched_arb`` keeps the owner of every bank's open row (see Row ownership
+in the interface specification) in registers per bank: the requester (read
+queue, write queue or scrubber), the entry index of the queue's candidate,
+whether the ACT issued in write mode, and an age count. The take of an ACT of
+one of these requesters sets them. They clear in the cycle after the owner's
+column take (the same requester and index, to the same bank), after the bank
+state shows the bank closed, after the direction has turned against the owner
+(``write_mode`` or ``drain`` for a read owner, read mode for a write-queue
+owner whose ACT issued in write mode, ``drain`` for the scrubber), and when
+the age reaches ``T_RCD + T_MAX + 8``, which is registered from the timings.
+The owned bits stop the PREs of the host queues and the scrubber in the issue
+check, mask ``can_pre`` and count as held banks for a refresh below its
+postponement limit. Only registered bits reach the slot checks, so ownership
+adds no logic between a candidate and the row issue.
 
 The ACT spacing of the tracker (no ACT of a rank in the cycle after another)
 is applied in ``qz_bank_timing`` as a floor of 2 on ``T_RRD_S`` and
@@ -486,12 +509,15 @@ debt after SRX. The waits of ``T_XP``, ``T_XS``, ``T_CKSRE``, ``T_CPDED`` and
 ``T_PD`` are counted in ``qz_rank_timing``, so the eligibility vectors stay
 exact, and the vectors of a rank that ``qz_power`` holds are low.
 
-The queues report their occupancy for the whole subchannel, so power control
-treats a request in either queue as work for every rank. A rank is idle for
-power-down only while both queues are empty, no other requester names the
-rank, its banks are closed, no refresh of the rank is requested or owed, and
-``qz_phy_if`` reports no read in flight and no write data pending
-(``phy_idle``). Any queued request wakes every rank in power-down. An owed
+The queues report per rank whether they hold a request for it
+(``rank_pending``), so power control sees the host work of each rank. A
+rank is idle for power-down only while neither queue has a request pending
+for it, no other requester names the rank, its banks are closed, no refresh
+of the rank is requested or owed, and ``qz_phy_if`` reports no read in flight
+and no write data pending (``phy_idle``, for the whole subchannel). A rank in
+power-down wakes when a queue reports a request for it, a candidate or row
+hit names it, another requester names it, or a refresh is owed, so a request
+wakes only the rank it needs. An owed
 refresh goes when no candidate or row hit has named the rank for 15 cycles.
 A pull-in is kept off while the write queue holds an entry or a read
 candidate or row hit names the rank, and until the rank has been quiet for 8
