@@ -10,7 +10,7 @@ module tb_sched;
 
   localparam int NUM_RANKS = 2;
   localparam int SLOTS = 16;
-  localparam int NUM_TESTS = 22;
+  localparam int NUM_TESTS = 23;
   localparam longint NEVER = -64'sd1000000000;
   localparam int DRAIN_LIMIT = 400000;
   localparam longint WATCHDOG_CYCLES = 64'd20000000;
@@ -210,6 +210,10 @@ module tb_sched;
     bit split_ranks;
     bit act_spacing;
     int rh_wait;
+    bit one_bank;
+    bit urgent_pre_any;
+    bit rcd_over_ras;
+    longint watchdog;
   } test_t;
 
   test_t test;
@@ -297,6 +301,14 @@ module tb_sched;
     end
     e.col  = rand_range(0, (1 << COL_W) - 1);
     e.born = cycle;
+
+    // Every request of the test goes to one bank
+    if (test.one_bank) begin
+      e.rank = 0;
+      e.bg   = 0;
+      e.bank = hot_index;
+      e.row  = rows_pool[bank_index(e.rank, e.bg, e.bank)][rand_range(0, 2)];
+    end
 
     // Reads to rank 0 keep read mode while the writes of rank 1 wait unseen
     if (test.split_ranks) begin
@@ -950,7 +962,8 @@ module tb_sched;
     end
 
     // An urgent entry may precharge past pending hits, but never past an older hit,
-    // or two starved entries of one bank would take turns closing each other's row
+    // or two starved entries of one bank would take turns closing each other's row.
+    // Tests with urgent_pre_any take the rule of the real queues, past any hit.
     for (int s = 0; s < SLOTS; s++) begin
       int b;
       if (rq[s].valid && row_hit(rq[s])) begin
@@ -994,7 +1007,8 @@ module tb_sched;
           best_rd_row = e.born;
           rd_row_nxt.valid = 1'b1;
           rd_row_nxt.cmd = ROW_ACT;
-        end else if (bank_state[b].open && can_pre[b] && (!bank_has_hit[b] || (urgent && e.born < oldest_hit[b]))) begin
+        end else if (bank_state[b].open && can_pre[b] && (!bank_has_hit[b] ||
+                     (urgent && (test.urgent_pre_any || e.born < oldest_hit[b])))) begin
           best_rd_row = e.born;
           rd_row_nxt.valid = 1'b1;
           rd_row_nxt.cmd = ROW_PRE;
@@ -1047,7 +1061,8 @@ module tb_sched;
           best_wq_row = e.born;
           wq_row_nxt.valid = 1'b1;
           wq_row_nxt.cmd = ROW_ACT;
-        end else if (bank_state[b].open && can_pre[b] && (!bank_has_hit[b] || (urgent && e.born < oldest_hit[b]))) begin
+        end else if (bank_state[b].open && can_pre[b] && (!bank_has_hit[b] ||
+                     (urgent && (test.urgent_pre_any || e.born < oldest_hit[b])))) begin
           best_wq_row = e.born;
           wq_row_nxt.valid = 1'b1;
           wq_row_nxt.cmd = ROW_PRE;
@@ -1586,6 +1601,9 @@ module tb_sched;
       start_jobs();
       form_aux_requests();
       pick_candidates();
+      if (cycle == test.watchdog) begin
+        fail($sformatf("watchdog: test still running after %0d cycles", cycle));
+      end
       if (cycle % PROGRESS_EVERY == 0) begin
         $display("  cycle %0d: %0d of %0d requests done, debt %0d/%0d, %0d errors", cycle,
                  completed, generated, cr[0].debt, cr[NUM_RANKS-1].debt, errors);
@@ -1672,6 +1690,10 @@ module tb_sched;
     timing.cpded = rand_timing(test.timing_style);
     timing.wl = TIMING_W'(rand_range(4, 12));
     if (test.stream) reference_timing();
+    if (test.rcd_over_ras) begin
+      timing.ras = TIMING_W'(rand_range(2, 8));
+      timing.rcd = TIMING_W'(int'(timing.ras) + rand_range(4, 16));
+    end
     if (test.act_spacing) begin
       timing.rrd_s = TIMING_W'(rand_range(0, 1));
       timing.rrd_l = TIMING_W'(rand_range(0, 1));
@@ -1765,9 +1787,9 @@ module tb_sched;
     errors = 0;
     rng_state = test.seed;
     randomize_settings();
-    $display("test %s (seed %0d): samebank %0d, resume %0d, refi %0d, postpone %0d, pullin %0d",
+    $display("test %s (seed %0d): samebank %0d, resume %0d, refi %0d, postpone %0d, pullin %0d, rcd %0d, ras %0d",
              test.name, test.seed, test.samebank, test.resume, timing.refi, cfg.ref_postpone,
-             cfg.ref_pullin);
+             cfg.ref_pullin, timing.rcd, timing.ras);
     for (int s = 0; s < SLOTS; s++) begin
       rq[s].valid = 1'b0;
       wq[s].valid = 1'b0;
@@ -1859,7 +1881,7 @@ module tb_sched;
       waited++;
       queued = int'(rh_job.active) + int'(rec_job.active) + int'(scrub_job.active);
       for (int s = 0; s < SLOTS; s++) queued += int'(rq[s].valid) + int'(wq[s].valid);
-    end while (queued != 0 && waited < DRAIN_LIMIT);
+    end while (queued != 0 && waited < DRAIN_LIMIT && cycle < test.watchdog);
     if (queued != 0) begin
       fail($sformatf("%0d requests never issued", queued));
       for (int s = 0; s < SLOTS; s++) begin
@@ -1959,6 +1981,10 @@ module tb_sched;
     t.split_ranks = 1'b0;
     t.act_spacing = 1'b0;
     t.rh_wait = 3;
+    t.one_bank = 1'b0;
+    t.urgent_pre_any = 1'b0;
+    t.rcd_over_ras = 1'b0;
+    t.watchdog = 64'd2000000;
     return t;
   endfunction
 
@@ -1972,6 +1998,7 @@ module tb_sched;
 
   // Test list
   test_t tests[NUM_TESTS];
+  string only_test;
 
   initial begin
     passed = 0;
@@ -2056,8 +2083,19 @@ module tb_sched;
     tests[21] = make_test("act_spacing", 32'h0aac_0001, 1, 1'b0, 1'b0, 1'b0, 80, 80, 10, 20000);
     tests[21].act_spacing = 1'b1;
     tests[21].aux_rate = 20;
+    // Reads, partial writes and urgent RMW reads of one bank with tRCD above
+    // tRAS, where two urgent requests could close each other's row
+    tests[22] = make_test("rcd_over_ras_one_bank", 32'h0ecd_0001, 0, 1'b0, 1'b0, 1'b0, 50, 40, 70,
+                          20000);
+    tests[22].one_bank = 1'b1;
+    tests[22].urgent_pre_any = 1'b1;
+    tests[22].rcd_over_ras = 1'b1;
+    tests[22].watchdog = 64'd400000;
+    // Run one test alone when +test=NAME is given
+    if (!$value$plusargs("test=%s", only_test)) only_test = "";
     for (int k = 0; k < NUM_TESTS; k++) begin
       test = tests[k];
+      if (only_test != "" && only_test != test.name) continue;
       run_test();
     end
     $display("%0d passed, %0d failed", passed, failed);
