@@ -99,6 +99,17 @@ module qz_sched_arb
   function automatic bank_idx_t bank_of(input dram_addr_t addr);
     return {addr.rank, addr.bg, addr.bank};
   endfunction
+
+  // Form a row command of a requester; the column is not sent
+  function automatic row_issue_t row_issue_of(input row_cmd_e cmd, input dram_addr_t addr);
+    row_issue_t issue;
+    issue.cmd  = cmd;
+    issue.rank = addr.rank;
+    issue.bg   = addr.bg;
+    issue.bank = addr.bank;
+    issue.row  = addr.row;
+    return issue;
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Banks of awake ranks, and banks that the tracker or the recovery engine hold
@@ -486,41 +497,11 @@ module qz_sched_arb
           end
         end
       end
-      ROW_SEL_RH: begin
-        o_row_issue.cmd  = i_rh_row.cmd;
-        o_row_issue.rank = i_rh_row.addr.rank;
-        o_row_issue.bg   = i_rh_row.addr.bg;
-        o_row_issue.bank = i_rh_row.addr.bank;
-        o_row_issue.row  = i_rh_row.addr.row;
-      end
-      ROW_SEL_REC: begin
-        o_row_issue.cmd  = i_rec_row.cmd;
-        o_row_issue.rank = i_rec_row.addr.rank;
-        o_row_issue.bg   = i_rec_row.addr.bg;
-        o_row_issue.bank = i_rec_row.addr.bank;
-        o_row_issue.row  = i_rec_row.addr.row;
-      end
-      ROW_SEL_RD: begin
-        o_row_issue.cmd  = i_rd_row_cand.cmd;
-        o_row_issue.rank = i_rd_row_cand.addr.rank;
-        o_row_issue.bg   = i_rd_row_cand.addr.bg;
-        o_row_issue.bank = i_rd_row_cand.addr.bank;
-        o_row_issue.row  = i_rd_row_cand.addr.row;
-      end
-      ROW_SEL_WQ: begin
-        o_row_issue.cmd  = i_wq_row_cand.cmd;
-        o_row_issue.rank = i_wq_row_cand.addr.rank;
-        o_row_issue.bg   = i_wq_row_cand.addr.bg;
-        o_row_issue.bank = i_wq_row_cand.addr.bank;
-        o_row_issue.row  = i_wq_row_cand.addr.row;
-      end
-      ROW_SEL_SCRUB: begin
-        o_row_issue.cmd  = i_scrub_row.cmd;
-        o_row_issue.rank = i_scrub_row.addr.rank;
-        o_row_issue.bg   = i_scrub_row.addr.bg;
-        o_row_issue.bank = i_scrub_row.addr.bank;
-        o_row_issue.row  = i_scrub_row.addr.row;
-      end
+      ROW_SEL_RH:    o_row_issue = row_issue_of(i_rh_row.cmd, i_rh_row.addr);
+      ROW_SEL_REC:   o_row_issue = row_issue_of(i_rec_row.cmd, i_rec_row.addr);
+      ROW_SEL_RD:    o_row_issue = row_issue_of(i_rd_row_cand.cmd, i_rd_row_cand.addr);
+      ROW_SEL_WQ:    o_row_issue = row_issue_of(i_wq_row_cand.cmd, i_wq_row_cand.addr);
+      ROW_SEL_SCRUB: o_row_issue = row_issue_of(i_scrub_row.cmd, i_scrub_row.addr);
       default: begin
         o_row_issue.cmd = ROW_NOP;
       end
