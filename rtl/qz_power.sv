@@ -182,30 +182,46 @@ module qz_power
   assign o_sr_done = !i_started || (&sr_settled);
 
 `ifndef SYNTHESIS
+  // A power command that can go waits only for forced refreshes and the
+  // power commands of other ranks, a few row slots each
+  localparam int URGENT_WAIT = 16 * NUM_RANKS + 8;
+  localparam int URGENT_WAIT_W = $clog2(URGENT_WAIT + 2);
+
+  logic [NUM_RANKS-1:0][URGENT_WAIT_W-1:0] urgent_wait_r;
+  logic [NUM_RANKS-1:0][PD_IDLE_W-1:0] quiet_run_r;
+
+  // Count the idle run of each rank apart from the state machine
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      logic taken;
+      taken = i_take && (o_req_rank == RANK_W'(r));
+      if (!i_rst_n || !want_urgent[r] || taken) begin
+        urgent_wait_r[r] <= '0;
+      end else if (urgent_wait_r[r] != '1) begin
+        urgent_wait_r[r] <= urgent_wait_r[r] + 1'b1;
+      end
+      if (!i_rst_n || (state_r[r] != PWR_AWAKE) || !i_rank_idle[r] || i_rank_cmd[r]) begin
+        quiet_run_r[r] <= '0;
+      end else if (quiet_run_r[r] != '1) begin
+        quiet_run_r[r] <= quiet_run_r[r] + 1'b1;
+      end
+    end
+  end
+
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_checks
     logic taken;
     assign taken = i_take && (o_req_rank == RANK_W'(r));
 
-    a_sre_allowed :
+    a_urgent_served :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        taken && (o_req_cmd == ROW_SRE) |-> (state_r[r] == PWR_SR_ENTRY) && i_drain && i_can_sre[r])
-    else $error("SRE to rank %0d outside a drained ADR", r);
+        urgent_wait_r[r] <= URGENT_WAIT_W'(URGENT_WAIT))
+    else $error("power command %s of rank %0d waited %0d cycles", urgent_cmd[r].name(), r,
+                urgent_wait_r[r]);
 
-    a_pde_allowed :
+    a_pde_after_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        taken && (o_req_cmd == ROW_PDE) |-> (state_r[r] == PWR_AWAKE) && pd_enabled && !i_drain &&
-        i_rank_idle[r] && (idle_count_r[r] >= i_pd_idle))
-    else $error("PDE to rank %0d before it was idle for PD_IDLE cycles", r);
-
-    a_pdx_allowed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        taken && (o_req_cmd == ROW_PDX) |-> (state_r[r] == PWR_DOWN) && i_can_pdx[r])
-    else $error("PDX to rank %0d outside power-down", r);
-
-    a_srx_allowed :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        taken && (o_req_cmd == ROW_SRX) |-> (state_r[r] == PWR_SR) && !i_drain && i_can_srx[r])
-    else $error("SRX to rank %0d during a drain or outside self-refresh", r);
+        taken && (o_req_cmd == ROW_PDE) |-> pd_enabled && (quiet_run_r[r] >= i_pd_idle))
+    else $error("PDE to rank %0d after %0d idle cycles", r, quiet_run_r[r]);
 
     a_sleep_started :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

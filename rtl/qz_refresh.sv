@@ -163,10 +163,11 @@ module qz_refresh
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_req_valid)
   else $error("refresh take without a request");
 
-  a_reserve_forced :
+  // A forced refresh keeps its banks reserved until its REF
+  a_reserve_until_ref :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_reserve_rank || (o_reserve_index != '0)) |-> o_forced || (started_r && (owed || !held_off)))
-  else $error("banks reserved without a forced or started refresh");
+      o_forced && !ref_taken |=> !i_enable || o_reserve_rank || (o_reserve_index != '0))
+  else $error("forced refresh gave up its banks before its REF");
 
   a_started_settles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r && i_take |-> ref_taken)

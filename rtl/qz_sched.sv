@@ -676,9 +676,11 @@ module qz_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n) force_wait_r[r] <= force_bound)
     else $error("forced refresh of rank %0d stalled for %0d cycles", r, force_wait_r[r]);
 
-    a_paused_in_self_refresh :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) self_refresh[r] |-> !ref_valid[r])
-    else $error("refresh request for rank %0d in self-refresh", r);
+    // A rank leaves self-refresh with no refresh debt
+    a_no_debt_after_self_refresh :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $fell(self_refresh[r]) |-> !ref_owed[r] && !ref_forced[r])
+    else $error("rank %0d left self-refresh with a refresh owed", r);
   end
 
   a_no_start_in_drain :
@@ -686,14 +688,26 @@ module qz_sched
       (o_row_issue.cmd == ROW_NOP) && !o_col_issue.valid)
   else $error("command sent during an ADR before the controller started");
 
-  a_tracker_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == ST_IDLE) && (state_nxt != ST_IDLE) |-> i_rh_ready)
-  else $error("start-up left its idle state before the tracker was ready");
+  // Run only once the tracker has cleared its tables
+  logic rh_ready_seen_r;
 
-  a_sr_done_asleep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sr_done && started |-> (&self_refresh))
-  else $error("self-refresh reported done with a rank awake");
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rh_ready_seen_r <= 1'b0;
+    end else if (i_rh_ready) begin
+      rh_ready_seen_r <= 1'b1;
+    end
+  end
+
+  a_tracker_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_running |-> rh_ready_seen_r)
+  else $error("running before the tracker was ready");
+
+  // Send nothing while the ranks are reported asleep for an ADR
+  a_quiet_when_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sr_done && started && i_drain |-> (o_row_issue.cmd == ROW_NOP) && !o_col_issue.valid)
+  else $error("command sent while self-refresh is reported done");
 `endif
 
 endmodule

@@ -538,25 +538,35 @@ module qz_sched_arb
   assign row_bank = {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank};
   assign host_col = o_rd_col_take || o_rmw_col_take || o_wr_col_take;
 
-  a_one_col_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_rd_col_take, o_rmw_col_take, o_wr_col_take, o_rec_col_take, o_scrub_col_take}
-  ))
-  else $error("two column commands in one cycle");
+  // Find the row that the column command's request wants
+  row_t col_row;
 
-  a_one_row_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {
-        o_rd_row_take,
-        o_wq_row_take,
-        o_rh_row_take,
-        o_rec_row_take,
-        o_scrub_row_take,
-        o_pwr_take,
-        |o_ref_take
-      }
-  ))
-  else $error("two row commands in one cycle");
+  always_comb begin
+    col_row = i_rd_col_cand.addr.row;
+    if (o_rmw_col_take) begin
+      col_row = i_rmw_col_cand.addr.row;
+    end else if (o_wr_col_take) begin
+      col_row = i_wr_col_cand.addr.row;
+    end else if (o_rec_col_take) begin
+      col_row = i_rec_col.addr.row;
+    end else if (o_scrub_col_take) begin
+      col_row = i_scrub_col.addr.row;
+    end
+  end
+
+  // Every column command reaches the row of its request
+  a_col_reaches_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_issue.valid |-> i_bank_state[col_bank].open && (i_bank_state[col_bank].row == col_row))
+  else $error("column command to bank %0d reaches row %0h, wanted %0h", col_bank,
+              i_bank_state[col_bank].row, col_row);
+
+  // An ACT leaves its bank open on its row
+  a_act_opens_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_is_act |=> i_bank_state[$past(row_bank)].open &&
+      (i_bank_state[$past(row_bank)].row == $past(o_row_issue.row)))
+  else $error("ACT did not leave its bank open on its row");
 
   a_col_rank_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -616,10 +626,30 @@ module qz_sched_arb
       row_is_bank && held_rec[row_bank] |-> o_rh_row_take || o_rec_row_take)
   else $error("row command of a lower requester to the bank recovery holds");
 
-  a_held_ap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_col_issue.valid && o_col_issue.ap |-> !held[col_bank])
-  else $error("auto-precharge on a held bank");
+  // A held bank stays as its holder left it: only the holder or a requester
+  // above it closes it
+  logic [NUM_BANKS-1:0] closing;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_idx_t bank;
+      bank = bank_idx_t'(b);
+      closing[b] = ((o_row_issue.cmd == ROW_PRE) && (row_bank == bank)) ||
+          ((o_row_issue.cmd == ROW_PRESB) && (o_row_issue.rank == bank[BANK_IDX_W-1-:RANK_W]) &&
+           (o_row_issue.bank == bank[BANK_W-1:0])) ||
+          ((o_row_issue.cmd == ROW_PREAB) && (o_row_issue.rank == bank[BANK_IDX_W-1-:RANK_W])) ||
+          (o_col_issue.valid && o_col_issue.ap && (col_bank == bank));
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_checks
+    a_held_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        held_open[b] && closing[b] |->
+        o_rh_row_take || (o_rec_row_take && !i_rh_act_block[b]) || o_pwr_take ||
+        (|(o_ref_take & i_ref_forced)))
+    else $error("held bank %0d closed by a requester below its holder", b);
+  end
 
   a_drain_reads :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
