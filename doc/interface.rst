@@ -649,7 +649,10 @@ oldest row hit whose timing allows a column command wins the column slot, and
 the oldest request whose bank needs a row command wins the row slot. A bank
 with pending hits to its open row is not precharged unless a request to it has
 waited longer than ``STARVE_CAP`` cycles. A column command carries
-auto-precharge when no other queued request hits its row.
+auto-precharge when no other queued request hits its row and no scrub read
+owns the row (see Row ownership). During an ADR drain the held host reads
+count as hits neither for auto-precharge nor against a precharge, because
+they cannot issue until the drain ends.
 
 The direction switches to writes when the write queue holds ``WM_HIGH`` entries,
 when no reads are waiting for DRAM, or when a write has waited longer than
@@ -679,18 +682,19 @@ these holds:
 
 * The request's column command has issued.
 * The bank has closed. While the row belongs to a request, only a forced
-  refresh, power control, the tracker or the recovery engine can close it,
-  because the request's own row hit keeps auto-precharge off the column
-  commands of other requests to the row.
-* The direction no longer allows the request's column command: a host read
-  in write mode or during an ADR drain, a write-queue request whose ACT issued
-  in write mode once the direction is read, or a scrub read during an ADR
-  drain.
+  refresh, power control, the tracker or the recovery engine can close it.
+  A host owner's own row hit keeps auto-precharge off the column commands of
+  other requests to the row, and a row that a scrub read owns takes no
+  auto-precharge from another request's column command.
+* An ADR drain has started and the request is a host read or a scrub read,
+  which the drain holds.
 * ``T_RCD + T_MAX + 8`` cycles have passed since the ACT, where ``T_MAX`` is
   the longest programmed timing other than ``T_REFI``.
 
-The time limit frees a bank whose request can no longer use it in the current
-direction without the controller seeing it, such as a partial write that a
+A turn of the direction does not end ownership, so a request that keeps its
+row across a turn issues as soon as its direction comes back. The time limit
+frees a bank whose request cannot use it yet, such as a write whose ACT
+issued just before the direction turned to reads, or a partial write that a
 later host write completes between its RMW read's ACT and the RMW read, and
 which then waits for write mode as a full write.
 
@@ -698,7 +702,8 @@ Progress bound
 ~~~~~~~~~~~~~~
 
 Once a host request has opened its bank, its column command issues within
-``(RQ_DEPTH + WQ_DEPTH + 1) * (6 * T_MAX + 16)`` counted cycles, with
+``(RQ_DEPTH + WQ_DEPTH + 1) * (6 * T_MAX + 16) + max(STARVE_CAP,
+WRITE_AGE_CAP)`` counted cycles, with
 ``RQ_DEPTH`` and ``WQ_DEPTH`` the entries of the read queue and the write
 queue of a subchannel (64 each). The request may lose its row and open it
 again in that time. Every cycle is counted except one in which:
@@ -734,9 +739,10 @@ lets that request progress, by the rule in the table.
        use it. Each round therefore serves a request, and the oldest request
        to the bank is served once the older ones are.
    * - Scrub read
-     - Row ownership applies in both directions, so a scrub read and a host
-       request never undo each other. A scrub read closes a row with pending
-       hits only after it has waited ``STARVE_CAP`` cycles.
+     - Row ownership applies to the scrubber as to the host queues, so a
+       scrub read and a host request never undo each other. A scrub read
+       closes a row with pending hits only after it has waited
+       ``STARVE_CAP`` cycles.
    * - Forced refresh
      - It reserves its banks, closes them once and issues its REF, after
        which the reservation ends. It takes a rank at most once per
@@ -746,16 +752,18 @@ lets that request progress, by the rule in the table.
      - It precharges no bank whose row belongs to a request or is held, and
        it runs only in a pause of the rank's work.
    * - ADR drain
-     - Host reads and scrub reads stop and the drain issues writes and RMW
-       reads under row ownership. PREab and SRE come only when no write,
-       isolation or neighbor refresh is left, so they close no row that a
-       request waits for.
+     - Host reads and scrub reads stop, lose their rows and no longer count
+       as hits, so a held read keeps no bank from the drain's writes. The
+       drain issues writes and RMW reads under row ownership. PREab and SRE
+       come only when no write, isolation or neighbor refresh is left, so
+       they close no row that a request waits for.
    * - Row-hammer mitigation
      - The tracker holds its bank from the trigger to its last PRE and no
        other requester opens it meanwhile. A neighbor refresh ends after four
-       ACT and PRE pairs, and a sweep after 65,536. A new trigger needs at
-       least 16 counted ACTs of one row, so the requests of the bank get
-       their rows between triggers.
+       ACT and PRE pairs, and a sweep after 65,536. After its trigger a row is
+       in the recent-aggressor table with a count of 0, or its bank has been
+       swept, so the next ACT of the request that lost its row does not
+       trigger again.
    * - Recovery engine
      - It holds the bank of the isolated line, so no lower requester opens
        or closes it and a lower requester's column command to it carries no

@@ -159,13 +159,15 @@ which is the entry's own address while the entry is live.
        banks they close.
    * - ``bank_has_hit``
      - scheduler to queues
-     - Registered OR of both queues' ``hit_any``. A PRE candidate is formed
-       only for a bank without pending hits, unless the candidate is urgent.
+     - Registered OR of both queues' ``hit_any``, without the read queue's
+       during a drain. A PRE candidate is formed only for a bank without
+       pending hits, unless the candidate is urgent.
    * - ``hit_any``, ``hit_multi``
      - each queue to scheduler
      - Per bank, at least one and at least two DRAM-bound entries of this queue
        are row hits. The scheduler sets auto-precharge on a column command when
-       no other entry of either queue hits that row.
+       no other entry of either queue hits that row (the read queue's entries
+       are left out during a drain).
    * - ``rd_col_cand``, ``rd_row_cand``
      - ``qz_rq`` to scheduler
      - ``col_cand_t`` and ``row_cand_t``. ``urgent`` is set when the entry has
@@ -294,18 +296,18 @@ the host in priority go on.
 
 ``qz_sched_arb`` keeps the owner of every bank's open row (see Row ownership
 in the interface specification) in registers per bank: the requester (read
-queue, write queue or scrubber), the entry index of the queue's candidate,
-whether the ACT issued in write mode, and an age count. The take of an ACT of
-one of these requesters sets them. They clear in the cycle after the owner's
-column take (the same requester and index, to the same bank), after the bank
-state shows the bank closed, after the direction has turned against the owner
-(``write_mode`` or ``drain`` for a read owner, read mode for a write-queue
-owner whose ACT issued in write mode, ``drain`` for the scrubber), and when
-the age reaches ``T_RCD + T_MAX + 8``, which is registered from the timings.
-The owned bits stop the PREs of the host queues and the scrubber in the issue
-check, mask ``can_pre`` and count as held banks for a refresh below its
-postponement limit. Only registered bits reach the slot checks, so ownership
-adds no logic between a candidate and the row issue.
+queue, write queue or scrubber), the entry index of the queue's candidate and
+an age count. The take of an ACT of one of these requesters sets them. They
+clear in the cycle after the owner's column take (the same requester and
+index, to the same bank), after the bank state shows the bank closed, after
+``drain`` rises for a read or scrub owner, and when the age reaches
+``T_RCD + T_MAX + 8``. ``qz_sched`` registers the longest timing and forms the
+limit from it a cycle later. The owned bits stop the PREs of the host queues
+and the scrubber in the issue check, mask ``can_pre`` and count as held banks
+for a refresh below its postponement limit. A scrub-owned bit also keeps
+auto-precharge off the column commands of other requesters to the bank. Only
+registered bits reach the slot checks, so ownership adds no logic between a
+candidate and the row issue.
 
 The ACT spacing of the tracker (no ACT of a rank in the cycle after another)
 is applied in ``qz_bank_timing`` as a floor of 2 on ``T_RRD_S`` and
