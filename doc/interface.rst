@@ -782,11 +782,11 @@ the rank is busy, up to ``REF.POSTPONE`` intervals, pulled in by up to
 reaches the postponement limit. The debt never exceeds ``REF.POSTPONE + 1``.
 A rank is busy while a queued request or another requester asks for it,
 and for 15 cycles after that. A refresh that is owed but not forced goes in
-any such pause. A pull-in needs a rank that is truly idle: the write queue of
-its subchannel is empty, and the rank has been quiet since start-up and since
-its last read for 8 cycles more than the longest programmed timing, because a
-queued read can wait that long before it asks. A pull-in gives way as soon
-as a request arrives, also between its precharge and its REF.
+any such pause. A pull-in needs a rank that is truly idle: neither queue holds
+a request for it, the write queue of its subchannel is empty, and the rank has
+been quiet since start-up and since its last read for 8 cycles more than the
+longest programmed timing. A pull-in gives way as soon as a request arrives,
+also between its precharge and its REF.
 
 With ``REF.SAMEBANK`` clear, a refresh is a REFab after every bank of the rank
 is precharged. With ``REF.SAMEBANK`` set, a refresh interval is served by four

@@ -521,12 +521,13 @@ power-down wakes when a queue reports a request for it, a candidate or row
 hit names it, another requester names it, or a refresh is owed, so a request
 wakes only the rank it needs. An owed
 refresh goes when no candidate or row hit has named the rank for 15 cycles.
-A pull-in is kept off while the write queue holds an entry or a read
-candidate or row hit names the rank, and until the rank has been quiet for 8
-cycles more than the longest programmed timing, counted from start-up and
-from its last host command. That is the longest a queued read can wait without a
-candidate, so reads are seen per rank and a busy rank does not stop the
-pull-ins of an idle one. A pull-in gives up its precharged banks when work
+A pull-in is kept off while either queue reports a request for the rank, the
+write queue holds an entry, or a candidate or row hit names the rank, and
+until the rank has been quiet for 8 cycles more than the longest programmed
+timing, counted from start-up and from its last host command. The quiet time
+alone did not cover a read that waits for the direction to turn while
+requests of another rank fill the read queue's row candidate, so the
+per-rank report is needed as well. A pull-in gives up its precharged banks when work
 arrives, so a pulled-in REF never waits in front of a request.
 
 ``qz_sched_arb`` holds the checks of every request against the eligibility of
