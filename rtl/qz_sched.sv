@@ -42,6 +42,8 @@ module qz_sched
     input  logic                            i_rq_starved,
     input  logic         [ QUEUE_CNT_W-1:0] i_wq_occupancy,
     input  logic                            i_wq_aged,
+    input  logic         [   NUM_RANKS-1:0] i_rq_rank_pending,
+    input  logic         [   NUM_RANKS-1:0] i_wq_rank_pending,
     output logic                            o_write_mode,
     // Bank table and eligibility
     output bank_state_t  [NUM_BANK_IDX-1:0] o_bank_state,
@@ -341,25 +343,23 @@ module qz_sched
   end
 
   // Find ranks with work of any requester
-  // The queues report their occupancy for the whole subchannel. A rank counts
-  // as idle for a pull-in when no candidate or hit names it, the write queue
-  // is empty, and it has been quiet since start-up and since its
-  // last host command for longer than any timing wait, during which a queued
-  // request shows no candidate. Power-down takes the stricter rule of empty
-  // queues.
-  logic host_work;
+  // A rank counts as idle for power-down and for a pull-in when neither queue
+  // holds a request for it and no candidate or hit names it. A pull-in also
+  // needs an empty write queue and a rank that has been quiet since start-up
+  // and since its last host command for longer than any timing wait.
   logic write_mode_r;
   logic writes_queued_any;
   logic [NUM_RANKS-1:0] rank_wanted;
   logic [NUM_RANKS-1:0] aux_wanted;
   logic [NUM_RANKS-1:0] rank_host_cmd;
   logic [NUM_RANKS-1:0] rank_cmd;
+  logic [NUM_RANKS-1:0] rank_pending;
   logic [NUM_RANKS-1:0] rank_idle;
   logic [NUM_RANKS-1:0] rank_wake;
   logic [NUM_RANKS-1:0][QUIET_W-1:0] rank_quiet_r;
   logic [NUM_RANKS-1:0][QUIET_W-1:0] rank_quiet_nxt;
 
-  assign host_work = (i_rq_dram_reads != '0) || (i_wq_occupancy != '0);
+  assign rank_pending = i_rq_rank_pending | i_wq_rank_pending;
   assign writes_queued_any = (i_wq_occupancy != '0);
 
   always_comb begin
@@ -391,12 +391,13 @@ module qz_sched
       // An owed refresh takes a short pause, a pull-in a rank that is truly idle
       rank_busy[r] = rank_wanted[r] || aux_wanted[r] ||
           (rank_quiet_r[r] < QUIET_W'(PAUSE_CYCLES)) || rank_asleep[r];
-      rank_pull_busy[r] = rank_busy[r] || writes_queued_any || (rank_quiet_r[r] < quiet_limit_r);
+      rank_pull_busy[r] = rank_busy[r] || rank_pending[r] || writes_queued_any ||
+          (rank_quiet_r[r] < quiet_limit_r);
 
       // Power-down needs a rank with nothing queued, open or owed
-      rank_idle[r] = serving && !i_drain && !host_work && !rank_wanted[r] && !aux_wanted[r] &&
+      rank_idle[r] = serving && !i_drain && !rank_pending[r] && !rank_wanted[r] && !aux_wanted[r] &&
           !rank_open[r] && i_phy_idle && !ref_valid[r] && !ref_owed[r];
-      rank_wake[r] = host_work || rank_wanted[r] || aux_wanted[r] || ref_owed[r];
+      rank_wake[r] = rank_pending[r] || rank_wanted[r] || aux_wanted[r] || ref_owed[r];
     end
   end
 

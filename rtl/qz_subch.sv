@@ -318,6 +318,8 @@ module qz_subch
       .i_rq_starved     (rq_starved),
       .i_wq_occupancy   (wq_count),
       .i_wq_aged        (wq_aged),
+      .i_rq_rank_pending({NUM_RANKS{!rq_empty}}),
+      .i_wq_rank_pending({NUM_RANKS{!wq_empty}}),
       .o_write_mode     (write_mode),
       .o_bank_state     (bank_state),
       .o_can_act        (can_act),

@@ -10,7 +10,7 @@ module tb_sched;
 
   localparam int NUM_RANKS = 2;
   localparam int SLOTS = 16;
-  localparam int NUM_TESTS = 23;
+  localparam int NUM_TESTS = 24;
   localparam longint NEVER = -64'sd1000000000;
   localparam int DRAIN_LIMIT = 400000;
   localparam longint WATCHDOG_CYCLES = 64'd20000000;
@@ -57,6 +57,8 @@ module tb_sched;
   logic rq_starved;
   logic [QUEUE_CNT_W-1:0] wq_occupancy;
   logic wq_aged;
+  logic [NUM_RANKS-1:0] rq_rank_pending;
+  logic [NUM_RANKS-1:0] wq_rank_pending;
   logic write_mode;
   bank_state_t [NUM_BANK_IDX-1:0] bank_state;
   logic [NUM_BANK_IDX-1:0] can_act;
@@ -121,6 +123,8 @@ module tb_sched;
       .i_rq_starved     (rq_starved),
       .i_wq_occupancy   (wq_occupancy),
       .i_wq_aged        (wq_aged),
+      .i_rq_rank_pending(rq_rank_pending),
+      .i_wq_rank_pending(wq_rank_pending),
       .o_write_mode     (write_mode),
       .o_bank_state     (bank_state),
       .o_can_act        (can_act),
@@ -214,6 +218,7 @@ module tb_sched;
     bit urgent_pre_any;
     bit rcd_over_ras;
     longint watchdog;
+    bit rank0_only;
   } test_t;
 
   test_t test;
@@ -307,6 +312,12 @@ module tb_sched;
       e.rank = 0;
       e.bg   = 0;
       e.bank = hot_index;
+      e.row  = rows_pool[bank_index(e.rank, e.bg, e.bank)][rand_range(0, 2)];
+    end
+
+    // Host traffic of rank 0 alone
+    if (test.rank0_only) begin
+      e.rank = 0;
       e.row  = rows_pool[bank_index(e.rank, e.bg, e.bank)][rand_range(0, 2)];
     end
 
@@ -605,6 +616,9 @@ module tb_sched;
       end
       ROW_PDX: begin
         if (!cr[r].in_pd) fail($sformatf("PDX to rank %0d outside power-down", r));
+
+        // Only the rank that work needs is woken
+        if (!wake_wanted(r)) fail($sformatf("PDX to rank %0d with nothing for it", r));
         need("tCPDED", d, cr[r].t_pde, int'(timing.cpded), 1'b0, 1'b0);
         need("tPD", d, cr[r].t_pde, int'(timing.pd), 1'b0, 1'b0);
         cr[r].in_pd = 1'b0;
@@ -763,6 +777,8 @@ module tb_sched;
   logic rq_starved_nxt;
   logic [QUEUE_CNT_W-1:0] wq_occupancy_nxt;
   logic wq_aged_nxt;
+  logic [NUM_RANKS-1:0] rq_rank_pending_nxt;
+  logic [NUM_RANKS-1:0] wq_rank_pending_nxt;
   logic rd_credit_nxt;
 
   function automatic bit wq_needs_dram(input entry_t e);
@@ -1081,6 +1097,13 @@ module tb_sched;
       wq_hit_any_nxt[b]   = hits_wq[b] > 0;
       wq_hit_multi_nxt[b] = hits_wq[b] > 1;
     end
+    // Requests held per rank, RMW reads in flight included
+    rq_rank_pending_nxt = '0;
+    wq_rank_pending_nxt = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (rq[s].valid) rq_rank_pending_nxt[rq[s].rank] = 1'b1;
+      if (wq[s].valid) wq_rank_pending_nxt[wq[s].rank] = 1'b1;
+    end
     rq_dram_reads_nxt = QUEUE_CNT_W'(rq_count);
     rq_starved_nxt = starved;
     wq_occupancy_nxt = QUEUE_CNT_W'(wq_count);
@@ -1127,6 +1150,7 @@ module tb_sched;
   int pullins_early;
   int power_downs;
   int adr_run;
+  int pd_kept;
 
   function automatic int job_bank(input job_t j);
     return bank_index(j.rank, j.bg, j.bank);
@@ -1413,6 +1437,12 @@ module tb_sched;
     return 1'b1;
   endfunction
 
+  // A reason to wake a rank: its own work, an ADR or a refresh due
+  function automatic bit wake_wanted(input int r);
+    return host_entries_of_rank(r) != 0 || job_on_rank(rh_job, r) || job_on_rank(rec_job, r) ||
+        job_on_rank(scrub_job, r) || drain || cr[r].debt > 0 || cr[r].refi_left <= 2;
+  endfunction
+
   int pd_entry_bound;
   int pd_wake_bound;
   int sr_bound;
@@ -1498,6 +1528,9 @@ module tb_sched;
         cr[r].pd_wake_run = 0;
       end
       if (row_issue.cmd == ROW_PDE && int'(row_issue.rank) == r) power_downs++;
+
+      // Count cycles in which a rank sleeps while the queues hold other ranks' work
+      if (cr[r].in_pd && host_entries_of_rank(r) == 0 && !queues_empty) pd_kept++;
     end
 
     // A drained subchannel reaches self-refresh
@@ -1525,6 +1558,8 @@ module tb_sched;
     rq_starved    <= rq_starved_nxt;
     wq_occupancy  <= wq_occupancy_nxt;
     wq_aged       <= wq_aged_nxt;
+    rq_rank_pending <= rq_rank_pending_nxt;
+    wq_rank_pending <= wq_rank_pending_nxt;
     rd_credit_ok  <= rd_credit_nxt;
     rh_row        <= rh_row_nxt;
     rh_act_block  <= rh_act_block_nxt;
@@ -1816,6 +1851,8 @@ module tb_sched;
     rq_starved_nxt = 1'b0;
     wq_occupancy_nxt = '0;
     wq_aged_nxt = 1'b0;
+    rq_rank_pending_nxt = '0;
+    wq_rank_pending_nxt = '0;
     rd_credit_nxt = 1'b1;
     enable = 1'b0;
     phy_init_done = 1'b0;
@@ -1845,6 +1882,7 @@ module tb_sched;
     pullins_early = 0;
     power_downs = 0;
     adr_run = 0;
+    pd_kept = 0;
     drain = 1'b0;
     rh_ready = 1'b0;
 
@@ -1944,6 +1982,12 @@ module tb_sched;
       end
     end
     if (test.pd_idle != 0 && power_downs == 0) fail("no rank ever entered power-down");
+    if (test.rank0_only) begin
+      $display("  %0d cycles of a rank in power-down beside queued work of another rank", pd_kept);
+      if (pd_kept < test.traffic_cycles / 10) begin
+        fail($sformatf("only %0d cycles of power-down beside rank-0 traffic", pd_kept));
+      end
+    end
     $display("  %0d requester jobs, %0d pull-in REFs (%0d in the first %0d cycles), %0d PDEs",
              jobs_done, pullins, pullins_early, PULLIN_WATCH, power_downs);
     active = 1'b0;
@@ -1985,6 +2029,7 @@ module tb_sched;
     t.urgent_pre_any = 1'b0;
     t.rcd_over_ras = 1'b0;
     t.watchdog = 64'd2000000;
+    t.rank0_only = 1'b0;
     return t;
   endfunction
 
@@ -2091,6 +2136,13 @@ module tb_sched;
     tests[22].urgent_pre_any = 1'b1;
     tests[22].rcd_over_ras = 1'b1;
     tests[22].watchdog = 64'd400000;
+
+    // Requests to rank 0 only leave rank 1 in power-down
+    tests[23] = make_test("power_down_rank0_only", 32'h0bd0_0003, 0, 1'b0, 1'b0, 1'b0, 30, 20, 20,
+                          30000);
+    tests[23].rank0_only = 1'b1;
+    tests[23].pd_idle = 16;
+    tests[23].gaps = 1'b1;
     // Run one test alone when +test=NAME is given
     if (!$value$plusargs("test=%s", only_test)) only_test = "";
     for (int k = 0; k < NUM_TESTS; k++) begin
