@@ -100,6 +100,7 @@ module qz_sched
   localparam int NUM_BANKS = NUM_RANKS * BANKS_PER_RANK;
   localparam int FORCE_WAIT_W = TIMING_W + 4;
   localparam int QUIET_W = TIMING_W + 1;
+  localparam int OWN_W = TIMING_W + 2;
   localparam int QUIET_MARGIN = 8;
   localparam int PAUSE_CYCLES = 15;
 
@@ -282,22 +283,23 @@ module qz_sched
   end
 
   // Track pending row hits
+  // The reads that a drain holds cannot issue, so they keep no bank open.
   logic [NUM_BANK_IDX-1:0] bank_has_hit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_has_hit_r <= '0;
     end else begin
-      bank_has_hit_r <= i_rq_hit_any | i_wq_hit_any;
+      bank_has_hit_r <= (i_drain ? '0 : i_rq_hit_any) | i_wq_hit_any;
     end
   end
 
   assign o_bank_has_hit = bank_has_hit_r;
 
-  // Find the longest wait a queued request can spend without a candidate
+  // Find the longest programmed timing
   // The refresh interval is not a wait
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [QUIET_W-1:0] longest_wait(input timing_t timing);
+  function automatic logic [TIMING_W-1:0] longest_timing(input timing_t timing);
     logic [TIMING_W-1:0] longest;
     longest = timing.rcd;
     for (int k = 0; k < 24; k++) begin
@@ -332,14 +334,23 @@ module qz_sched
         longest = value;
       end
     end
-    return QUIET_W'(longest) + QUIET_W'(QUIET_MARGIN);
+    return longest;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A queued request can wait the longest timing without a candidate, and a
+  // row owner holds its row for T_RCD beyond that
+  // The limits follow the longest timing a cycle later, which is harmless
+  // because the timings change only while the controller is stopped, and it
+  // keeps the search and the adders in separate cycles.
+  logic [TIMING_W-1:0] longest_r;
   logic [QUIET_W-1:0] quiet_limit_r;
+  logic [OWN_W-1:0] own_limit_r;
 
   always_ff @(posedge i_clk) begin
-    quiet_limit_r <= longest_wait(i_timing);
+    longest_r     <= longest_timing(i_timing);
+    quiet_limit_r <= QUIET_W'(longest_r) + QUIET_W'(QUIET_MARGIN);
+    own_limit_r   <= OWN_W'(i_timing.rcd) + OWN_W'(longest_r) + OWN_W'(QUIET_MARGIN);
   end
 
   // Find ranks with work of any requester
@@ -566,14 +577,16 @@ module qz_sched
     end
   end
 
-  // Keep the picks off ranks that power control holds
+  // Keep the picks off ranks that power control holds, and off owned rows
+  logic [NUM_BANK_IDX-1:0] owned;
+
   always_comb begin
     o_can_pre = '0;
     o_can_act = '0;
     o_can_rd  = '0;
     o_can_wr  = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      o_can_pre[b] = next_pre[b] && !rank_asleep[b/BANKS_PER_RANK];
+      o_can_pre[b] = next_pre[b] && !rank_asleep[b/BANKS_PER_RANK] && !owned[b];
       o_can_act[b] = next_act[b] && !rank_asleep[b/BANKS_PER_RANK] && !act_hold[b/BANKS_PER_RANK];
       o_can_rd[b] = next_rd[b] && !rank_asleep[b/BANKS_PER_RANK] &&
           !rd_hold[b/BANKS_PER_RANK][(b/BANKS_PER_BG)%NUM_BG];
@@ -584,13 +597,15 @@ module qz_sched
 
   // Command slot arbitration
   qz_sched_arb #(
-      .NUM_RANKS(NUM_RANKS)
+      .NUM_RANKS(NUM_RANKS),
+      .OWN_W    (OWN_W)
   ) u_arb (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_serving       (serving),
       .i_write_mode    (write_mode_r),
       .i_drain         (i_drain),
+      .i_own_limit     (own_limit_r),
       .i_rd_credit_ok  (i_rd_credit_ok),
       .i_blk           (i_blk),
       .i_rd_col_cand   (i_rd_col_cand),
@@ -644,6 +659,7 @@ module qz_sched
       .o_ref_take      (ref_take),
       .o_pwr_take      (pwr_take),
       .o_col_rank      (col_rank),
+      .o_owned         (owned),
       .o_row_issue     (o_row_issue),
       .o_col_issue     (o_col_issue)
   );
@@ -709,6 +725,88 @@ module qz_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sr_done && started && i_drain |-> (o_row_issue.cmd == ROW_NOP) && !o_col_issue.valid)
   else $error("command sent while self-refresh is reported done");
+
+  // Bound the progress of a host request that has opened its bank
+  // One watch per bank and queue follows the first request whose ACT opened
+  // the bank, until its column command. The count skips cycles in which a
+  // column command issues or the request's column command is not allowed.
+  localparam int WATCH_W = 20;
+  localparam int WATCH_QUEUES = 2;
+  localparam int WATCH_RD = 0;
+  localparam int WATCH_WQ = 1;
+
+  logic [WATCH_W-1:0] progress_bound_r;
+  logic [NUM_BANK_IDX-1:0] held_now;
+  logic [WATCH_QUEUES-1:0][NUM_BANK_IDX-1:0] watch_valid_r;
+  logic [WATCH_QUEUES-1:0][NUM_BANK_IDX-1:0][WQ_IDX_W-1:0] watch_idx_r;
+  logic [WATCH_QUEUES-1:0][NUM_BANK_IDX-1:0][WATCH_W-1:0] watch_count_r;
+  logic [WATCH_QUEUES-1:0][NUM_BANK_IDX-1:0] watch_counted;
+  logic [WATCH_QUEUES-1:0][NUM_BANK_IDX-1:0] watch_done;
+  bank_idx_t watch_row_bank;
+  bank_idx_t watch_col_bank;
+
+  always_ff @(posedge i_clk) begin
+    progress_bound_r <= WATCH_W'(RQ_DEPTH + WQ_DEPTH + 1) *
+        (WATCH_W'(6) * WATCH_W'(longest_r) + WATCH_W'(16)) +
+        WATCH_W'((i_cfg.starve_cap > i_cfg.write_age_cap) ? i_cfg.starve_cap : i_cfg.write_age_cap);
+  end
+
+  assign watch_row_bank = {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank};
+  assign watch_col_bank = {o_col_issue.rank, o_col_issue.bg, o_col_issue.bank};
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      logic stalled;
+      held_now[b] = i_rh_act_block[b] || (i_rec_hold.valid &&
+          ({i_rec_hold.addr.rank, i_rec_hold.addr.bg, i_rec_hold.addr.bank} == bank_idx_t'(b)));
+      stalled = o_col_issue.valid || !i_rd_credit_ok || i_blk.valid || held_now[b] || reserve[b] ||
+          ((b < NUM_BANKS) && rank_asleep[b/BANKS_PER_RANK]);
+      watch_counted[WATCH_RD][b] = watch_valid_r[WATCH_RD][b] && !stalled && !write_mode_r &&
+          !i_drain;
+      watch_counted[WATCH_WQ][b] = watch_valid_r[WATCH_WQ][b] && !stalled &&
+          (write_mode_r || i_rmw_col_cand.valid);
+      watch_done[WATCH_RD][b] = o_rd_col_take && (watch_col_bank == bank_idx_t'(b)) &&
+          (i_rd_col_cand.idx == watch_idx_r[WATCH_RD][b]);
+      watch_done[WATCH_WQ][b] = (watch_col_bank == bank_idx_t'(b)) &&
+          ((o_wr_col_take && (i_wr_col_cand.idx == watch_idx_r[WATCH_WQ][b])) ||
+           (o_rmw_col_take && (i_rmw_col_cand.idx == watch_idx_r[WATCH_WQ][b])));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < WATCH_QUEUES; q++) begin
+      for (int b = 0; b < NUM_BANK_IDX; b++) begin
+        if (!i_rst_n || watch_done[q][b]) begin
+          watch_valid_r[q][b] <= 1'b0;
+          watch_count_r[q][b] <= '0;
+        end else if ((o_row_issue.cmd == ROW_ACT) && (watch_row_bank == bank_idx_t'(b)) &&
+                     ((q == WATCH_RD) ? o_rd_row_take : o_wq_row_take) && !watch_valid_r[q][b]) begin
+          watch_valid_r[q][b] <= 1'b1;
+          watch_idx_r[q][b]   <= (q == WATCH_RD) ? i_rd_row_cand.idx : i_wq_row_cand.idx;
+          watch_count_r[q][b] <= '0;
+        end else if (watch_counted[q][b] && (watch_count_r[q][b] != '1)) begin
+          watch_count_r[q][b] <= watch_count_r[q][b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < WATCH_QUEUES; q++) begin : g_progress_queue
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_progress_bank
+      a_bank_progress :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          watch_counted[q][b] |-> (watch_count_r[q][b] < progress_bound_r))
+      else $error("request %0d of queue %0d waited %0d counted cycles on bank %0d",
+                  watch_idx_r[q][b], q, watch_count_r[q][b], b);
+
+      // The same bound as one expression for the formal tools
+      always_ff @(posedge i_clk) begin
+        if (i_rst_n) begin
+          a_bank_progress_formal : assert (watch_count_r[q][b] <= progress_bound_r);
+        end
+      end
+    end
+  end
 `endif
 
 endmodule

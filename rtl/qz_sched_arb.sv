@@ -3,13 +3,15 @@
 module qz_sched_arb
   import qz_pkg::*;
 #(
-    parameter int NUM_RANKS = 2
+    parameter int NUM_RANKS = 2,
+    parameter int OWN_W = TIMING_W + 2
 ) (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
     input  logic                                             i_serving,
     input  logic                                             i_write_mode,
     input  logic                                             i_drain,
+    input  logic        [      OWN_W-1:0]                   i_own_limit,
     input  logic                                             i_rd_credit_ok,
     input  line_bcast_t                                      i_blk,
     // The row of a column request is checked here, the column of a row request is not
@@ -66,6 +68,7 @@ module qz_sched_arb
     output logic        [   NUM_RANKS-1:0]                   o_ref_take,
     output logic                                             o_pwr_take,
     output logic        [   NUM_RANKS-1:0]                   o_col_rank,
+    output logic        [NUM_BANK_IDX-1:0]                   o_owned,
     output row_issue_t                                       o_row_issue,
     output col_issue_t                                       o_col_issue
 );
@@ -129,6 +132,17 @@ module qz_sched_arb
       held_open[b] = held[b] && i_bank_state[b].open;
     end
   end
+
+  // Owners of the open rows, kept below with the row slot
+  typedef enum logic [1:0] {
+    OWN_RD,
+    OWN_WQ,
+    OWN_SCRUB
+  } own_src_e;
+
+  logic [NUM_BANK_IDX-1:0] own_valid_r;
+  own_src_e [NUM_BANK_IDX-1:0] own_src_r;
+  logic [NUM_BANK_IDX-1:0][WQ_IDX_W-1:0] own_idx_r;
 
   // Check column requests
   bank_idx_t rd_col_bank;
@@ -213,9 +227,15 @@ module qz_sched_arb
   end
 
   // Form the column command
-  // Auto-precharge needs no other hit on the row and a bank that nobody holds.
+  // Auto-precharge needs no other hit on the row, a bank that nobody holds and
+  // no scrub read that owns the row. The reads held by a drain do not count
+  // as hits, so the drain's writes are not kept off their banks.
   bank_idx_t col_bank;
   logic col_other_hit;
+  logic [NUM_BANK_IDX-1:0] rq_hit_live;
+  logic scrub_owns_col;
+
+  assign rq_hit_live = i_drain ? '0 : i_rq_hit_any;
 
   always_comb begin
     col_bank = rd_col_bank;
@@ -231,7 +251,7 @@ module qz_sched_arb
     case (col_sel)
       COL_SEL_RMW: begin
         col_bank = rmw_col_bank;
-        col_other_hit = i_wq_hit_multi[rmw_col_bank] || i_rq_hit_any[rmw_col_bank];
+        col_other_hit = i_wq_hit_multi[rmw_col_bank] || rq_hit_live[rmw_col_bank];
         o_col_issue.src = SRC_RMW;
         o_col_issue.rank = i_rmw_col_cand.addr.rank;
         o_col_issue.bg = i_rmw_col_cand.addr.bg;
@@ -241,7 +261,7 @@ module qz_sched_arb
       end
       COL_SEL_WR: begin
         col_bank = wr_col_bank;
-        col_other_hit = i_wq_hit_multi[wr_col_bank] || i_rq_hit_any[wr_col_bank];
+        col_other_hit = i_wq_hit_multi[wr_col_bank] || rq_hit_live[wr_col_bank];
         o_col_issue.cmd = COL_WR;
         o_col_issue.rank = i_wr_col_cand.addr.rank;
         o_col_issue.bg = i_wr_col_cand.addr.bg;
@@ -251,7 +271,7 @@ module qz_sched_arb
       end
       COL_SEL_REC: begin
         col_bank = rec_col_bank;
-        col_other_hit = i_rq_hit_any[rec_col_bank] || i_wq_hit_any[rec_col_bank];
+        col_other_hit = rq_hit_live[rec_col_bank] || i_wq_hit_any[rec_col_bank];
         o_col_issue.cmd = i_rec_col.cmd;
         o_col_issue.raw = i_rec_col.raw;
         o_col_issue.src = SRC_RECOVERY;
@@ -263,7 +283,7 @@ module qz_sched_arb
       end
       COL_SEL_SCRUB: begin
         col_bank = scrub_col_bank;
-        col_other_hit = i_rq_hit_any[scrub_col_bank] || i_wq_hit_any[scrub_col_bank];
+        col_other_hit = rq_hit_live[scrub_col_bank] || i_wq_hit_any[scrub_col_bank];
         o_col_issue.src = SRC_SCRUB;
         o_col_issue.rank = i_scrub_col.addr.rank;
         o_col_issue.bg = i_scrub_col.addr.bg;
@@ -275,7 +295,9 @@ module qz_sched_arb
       end
     endcase
     o_col_issue.valid = (col_sel != COL_SEL_NONE);
-    o_col_issue.ap = !col_other_hit && !held[col_bank] &&
+    scrub_owns_col = own_valid_r[col_bank] && (own_src_r[col_bank] == OWN_SCRUB) &&
+        (col_sel != COL_SEL_SCRUB);
+    o_col_issue.ap = !col_other_hit && !held[col_bank] && !scrub_owns_col &&
         ((o_col_issue.cmd == COL_WR) ? i_ap_wr_ok[col_bank] : i_ap_rd_ok[col_bank]);
   end
 
@@ -321,6 +343,96 @@ module qz_sched_arb
     end
   end
 
+  // Keep the owner of each bank's open row
+  // A row opened by a host queue or the scrubber stays with the request that
+  // opened it until that request's column command. With T_RCD above T_RAS two
+  // urgent requests to one bank would otherwise close each other's row
+  // before either column command, forever. Only registered bits reach the
+  // slot checks, so the owner adds nothing to the path into the row issue.
+  logic [NUM_BANK_IDX-1:0] own_valid_nxt;
+  logic [NUM_BANKS-1:0] own_col_done;
+  logic [NUM_BANK_IDX-1:0][OWN_W-1:0] own_age_r;
+  logic own_set;
+  own_src_e own_set_src;
+  logic [WQ_IDX_W-1:0] own_set_idx;
+  bank_idx_t issue_bank;
+
+  assign issue_bank = {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank};
+  assign own_set = (o_row_issue.cmd == ROW_ACT) &&
+      (o_rd_row_take || o_wq_row_take || o_scrub_row_take);
+
+  always_comb begin
+    own_set_src = OWN_SCRUB;
+    own_set_idx = '0;
+    if (o_rd_row_take) begin
+      own_set_src = OWN_RD;
+      own_set_idx = i_rd_row_cand.idx;
+    end else if (o_wq_row_take) begin
+      own_set_src = OWN_WQ;
+      own_set_idx = i_wq_row_cand.idx;
+    end
+  end
+
+  // Release a row at its owner's column command, at a close, when a drain
+  // refuses the owner, and at the age limit
+  // A host owner keeps its row across a turn of the direction: dropping it
+  // there let a starved read and an aged write close each other's row while
+  // the direction turned every cycle.
+  always_comb begin
+    own_valid_nxt = '0;
+    own_col_done  = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic col_done;
+      logic drain_off;
+      logic expired;
+      case (own_src_r[b])
+        OWN_RD: begin
+          col_done  = o_rd_col_take && (i_rd_col_cand.idx == own_idx_r[b]);
+          drain_off = i_drain;
+        end
+        OWN_WQ: begin
+          col_done = (o_wr_col_take && (i_wr_col_cand.idx == own_idx_r[b])) ||
+              (o_rmw_col_take && (i_rmw_col_cand.idx == own_idx_r[b]));
+          drain_off = 1'b0;
+        end
+        default: begin
+          col_done  = o_scrub_col_take;
+          drain_off = i_drain;
+        end
+      endcase
+      col_done = col_done && (col_bank == bank_idx_t'(b));
+      own_col_done[b] = col_done;
+      expired = (own_age_r[b] >= i_own_limit);
+      own_valid_nxt[b] = own_valid_r[b] && i_bank_state[b].open && !col_done && !drain_off &&
+          !expired;
+      if (own_set && (issue_bank == bank_idx_t'(b))) begin
+        own_valid_nxt[b] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_valid_r <= '0;
+    end else begin
+      own_valid_r <= own_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (own_set && (issue_bank == bank_idx_t'(b))) begin
+        own_src_r[b] <= own_set_src;
+        own_idx_r[b] <= own_set_idx;
+        own_age_r[b] <= '0;
+      end else if (own_age_r[b] != '1) begin
+        own_age_r[b] <= own_age_r[b] + 1'b1;
+      end
+    end
+  end
+
+  assign o_owned = own_valid_r;
+
   // Row eligibility of each requester class
   // A held bank takes no ACT or PRE from a requester below its owner, and
   // while the tracker asks for it only its own ACTs go.
@@ -331,6 +443,7 @@ module qz_sched_arb
   logic [NUM_BANK_IDX-1:0] low_act_ok;
   logic [NUM_BANK_IDX-1:0] low_pre_ok;
   logic [NUM_BANK_IDX-1:0] host_pre_ok;
+  logic [NUM_BANK_IDX-1:0] scrub_pre_ok;
 
   assign rh_act_ok   = i_can_act & awake;
   assign rh_pre_ok   = i_can_pre & awake;
@@ -338,7 +451,8 @@ module qz_sched_arb
   assign rec_pre_ok  = rh_pre_ok & ~i_rh_act_block;
   assign low_act_ok  = rec_act_ok & ~held_rec;
   assign low_pre_ok  = rec_pre_ok & ~held_rec;
-  assign host_pre_ok = low_pre_ok & ~fresh;
+  assign host_pre_ok = low_pre_ok & ~fresh & ~own_valid_r;
+  assign scrub_pre_ok = low_pre_ok & ~own_valid_r;
 
   // Check row requests
   // Only the command and the bank fields of a request are read
@@ -395,13 +509,17 @@ module qz_sched_arb
       i_scrub_row.cmd,
       i_scrub_row.addr,
       low_act_ok,
-      low_pre_ok,
+      scrub_pre_ok,
       o_col_issue.valid,
       col_bank
   );
 
   // Check refresh requests against this cycle's column command and the held banks
+  // A refresh below its limit also leaves owned rows open.
   logic [NUM_RANKS-1:0] ref_ok;
+  logic [NUM_BANK_IDX-1:0] kept_open;
+
+  assign kept_open = held_open | own_valid_r;
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
@@ -409,10 +527,10 @@ module qz_sched_arb
       logic rank_held;
       logic index_held;
       col_index  = o_col_rank[r] && (o_col_issue.bank == i_ref_index[r]);
-      rank_held  = |held_open[r*BANKS_PER_RANK+:BANKS_PER_RANK];
+      rank_held  = |kept_open[r*BANKS_PER_RANK+:BANKS_PER_RANK];
       index_held = 1'b0;
       for (int g = 0; g < NUM_BG; g++) begin
-        index_held = index_held || held_open[r*BANKS_PER_RANK+g*BANKS_PER_BG+int'(i_ref_index[r])];
+        index_held = index_held || kept_open[r*BANKS_PER_RANK+g*BANKS_PER_BG+int'(i_ref_index[r])];
       end
       case (i_ref_cmd[r])
         ROW_PREAB: ref_ok[r] = i_can_preab[r] && !o_col_rank[r] && (i_ref_forced[r] || !rank_held);
@@ -649,6 +767,13 @@ module qz_sched_arb
         o_rh_row_take || (o_rec_row_take && !i_rh_act_block[b]) || o_pwr_take ||
         (|(o_ref_take & i_ref_forced)))
     else $error("held bank %0d closed by a requester below its holder", b);
+
+    a_owned_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        own_valid_r[b] && closing[b] |->
+        o_rh_row_take || o_rec_row_take || o_pwr_take || (|(o_ref_take & i_ref_forced)) ||
+        own_col_done[b])
+    else $error("owned row of bank %0d closed by another request", b);
   end
 
   a_drain_reads :

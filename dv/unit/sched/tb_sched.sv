@@ -10,7 +10,7 @@ module tb_sched;
 
   localparam int NUM_RANKS = 2;
   localparam int SLOTS = 16;
-  localparam int NUM_TESTS = 24;
+  localparam int NUM_TESTS = 26;
   localparam longint NEVER = -64'sd1000000000;
   localparam int DRAIN_LIMIT = 400000;
   localparam longint WATCHDOG_CYCLES = 64'd20000000;
@@ -218,6 +218,8 @@ module tb_sched;
     bit urgent_pre_any;
     bit rcd_over_ras;
     longint watchdog;
+    int drain_bound;
+    int caps;
     bit rank0_only;
   } test_t;
 
@@ -721,7 +723,8 @@ module tb_sched;
       // A held bank stays as its owner left it
       if (ci.ap && other_hit) fail($sformatf("auto-precharge on bank %0d with other hits", b));
       if (ci.ap && held_bank(b)) fail($sformatf("auto-precharge on held bank %0d", b));
-      if (!ci.ap && !other_hit && ap_legal && !held_bank(b)) begin
+      if (ci.ap && scrub_owned(b)) fail($sformatf("auto-precharge on bank %0d that a scrub read owns", b));
+      if (!ci.ap && !other_hit && ap_legal && !held_bank(b) && !scrub_owned(b)) begin
         fail($sformatf("auto-precharge missed on bank %0d", b));
       end
       if (ci.ap) begin
@@ -786,12 +789,20 @@ module tb_sched;
   endfunction
 
   // Other queued hits on the row of this cycle's column command
+  // The reads that an ADR drain holds do not count
   function automatic bit col_other_hit();
     int b;
+    bit rq_any;
     b = int'({col_issue.rank, col_issue.bg, col_issue.bank});
+    rq_any = rq_hit_any[b] && !drain;
     if (rd_col_take) return rq_hit_multi[b] || wq_hit_any[b];
-    if (rec_col_take || scrub_col_take) return rq_hit_any[b] || wq_hit_any[b];
-    return wq_hit_multi[b] || rq_hit_any[b];
+    if (rec_col_take || scrub_col_take) return rq_any || wq_hit_any[b];
+    return wq_hit_multi[b] || rq_any;
+  endfunction
+
+  // A row that a scrub read has opened stays open for it
+  function automatic bit scrub_owned(input int b);
+    return u_dut.owned[b] && (u_dut.u_arb.own_src_r[b] == 2'd2) && !scrub_col_take;
   endfunction
 
   // Check that a take issues exactly its candidate
@@ -1729,6 +1740,10 @@ module tb_sched;
       timing.ras = TIMING_W'(rand_range(2, 8));
       timing.rcd = TIMING_W'(int'(timing.ras) + rand_range(4, 16));
     end
+    if (test.rcd_over_ras && test.caps == 1) begin
+      reference_timing();
+      timing.rcd = 8'd12;
+    end
     if (test.act_spacing) begin
       timing.rrd_s = TIMING_W'(rand_range(0, 1));
       timing.rrd_l = TIMING_W'(rand_range(0, 1));
@@ -1765,6 +1780,17 @@ module tb_sched;
     cfg.ref_postpone = POSTPONE_W'(rand_range(0, 4));
     cfg.ref_pullin = POSTPONE_W'(rand_range(0, 4));
     if (test.one_index || test.end_drain) cfg.ref_pullin = '0;
+
+    // Fixed caps: 1 turns the direction often, 2 keeps every request patient
+    if (test.caps == 1) begin
+      cfg.starve_cap    = CAP_W'(20);
+      cfg.write_age_cap = CAP_W'(50);
+    end else if (test.caps == 2) begin
+      cfg.starve_cap    = CAP_W'(60000);
+      cfg.write_age_cap = CAP_W'(60000);
+      cfg.ref_postpone  = POSTPONE_W'(4);
+      timing.refi       = '1;
+    end
     if (test.early_writes) begin
       cfg.ref_postpone = POSTPONE_W'(4);
       cfg.ref_pullin   = POSTPONE_W'(4);
@@ -1811,6 +1837,9 @@ module tb_sched;
     end
     if (!sr_done) fail("ADR drain never reached self-refresh");
     $display("  drain %0d: self-refresh after %0d cycles", index, waited);
+    if (test.drain_bound != 0 && waited > test.drain_bound) begin
+      fail($sformatf("ADR drain took %0d cycles, more than %0d", waited, test.drain_bound));
+    end
     repeat (aux_range(1, SR_HOLD_MAX)) @(posedge clk);
     #1 drain = 1'b0;
     traffic_on = 1'b1;
@@ -2029,6 +2058,8 @@ module tb_sched;
     t.urgent_pre_any = 1'b0;
     t.rcd_over_ras = 1'b0;
     t.watchdog = 64'd2000000;
+    t.drain_bound = 0;
+    t.caps = 0;
     t.rank0_only = 1'b0;
     return t;
   endfunction
@@ -2137,12 +2168,31 @@ module tb_sched;
     tests[22].rcd_over_ras = 1'b1;
     tests[22].watchdog = 64'd400000;
 
+    // A starved read and an aged write to one bank turn the direction every
+    // cycle, with the reference timings and tRCD one above tRAS
+    tests[23] = make_test("rcd_over_ras_turns", 32'h0ecd_0002, 0, 1'b0, 1'b0, 1'b0, 50, 40, 0,
+                          20000);
+    tests[23].one_bank = 1'b1;
+    tests[23].urgent_pre_any = 1'b1;
+    tests[23].rcd_over_ras = 1'b1;
+    tests[23].caps = 1;
+    tests[23].watchdog = 64'd400000;
+
+    // ADR drains of one bank with reads held on its open row, and caps that
+    // never let a write precharge past them
+    tests[24] = make_test("drain_behind_read_hit", 32'h0ad2_0003, 0, 1'b0, 1'b0, 1'b0, 60, 40, 20,
+                          20000);
+    tests[24].one_bank = 1'b1;
+    tests[24].drains = 6;
+    tests[24].caps = 2;
+    tests[24].drain_bound = 20000;
+
     // Requests to rank 0 only leave rank 1 in power-down
-    tests[23] = make_test("power_down_rank0_only", 32'h0bd0_0003, 0, 1'b0, 1'b0, 1'b0, 30, 20, 20,
+    tests[25] = make_test("power_down_rank0_only", 32'h0bd0_0003, 0, 1'b0, 1'b0, 1'b0, 30, 20, 20,
                           30000);
-    tests[23].rank0_only = 1'b1;
-    tests[23].pd_idle = 16;
-    tests[23].gaps = 1'b1;
+    tests[25].rank0_only = 1'b1;
+    tests[25].pd_idle = 16;
+    tests[25].gaps = 1'b1;
     // Run one test alone when +test=NAME is given
     if (!$value$plusargs("test=%s", only_test)) only_test = "";
     for (int k = 0; k < NUM_TESTS; k++) begin
