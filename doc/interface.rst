@@ -709,10 +709,11 @@ queue of a subchannel (64 each). The request may lose its row and open it
 again in that time. Every cycle is counted except one in which:
 
 * a column command issues, to any bank,
-* the request's column command is not allowed: a host read in write mode or
-  during an ADR drain, a write-queue request in read mode while the write
-  queue offers no RMW read, a read while the PHY has no read credit, or any
-  request while an isolation blocks a line of the subchannel,
+* the request's column command is not allowed or may not be: a host read in
+  write mode or during an ADR drain, a write-queue request in read mode while
+  the write queue offers no RMW read, a host read or a write-queue request
+  (which may be an RMW read) while the PHY has no read credit, or any request
+  while an isolation blocks a line of the subchannel,
 * its bank is held by the tracker or the recovery engine, or reserved by a
   forced refresh, or its rank is held by power control.
 
