@@ -194,7 +194,7 @@ which is the entry's own address while the entry is live.
      - One registered bit per rank, high while the queue holds a request for
        that rank, including reads that wait for an isolation and RMW reads.
        The scheduler takes them as ``i_rq_rank_pending`` and
-       ``i_wq_rank_pending`` for power-down.
+       ``i_wq_rank_pending`` for power-down and pull-in refresh.
 
 A row command and a column command never go to the same bank in one cycle, and
 a column command never goes to a rank that receives PREab, REFab, SRE or PDE in
@@ -525,10 +525,10 @@ A pull-in is kept off while either queue reports a request for the rank, the
 write queue holds an entry, or a candidate or row hit names the rank, and
 until the rank has been quiet for 8 cycles more than the longest programmed
 timing, counted from start-up and from its last host command. The quiet time
-alone did not cover a read that waits for the direction to turn while
-requests of another rank fill the read queue's row candidate, so the
-per-rank report is needed as well. A pull-in gives up its precharged banks when work
-arrives, so a pulled-in REF never waits in front of a request.
+alone does not cover a read that waits for the direction to turn while
+requests of another rank hold the read queue's row candidate, so the
+per-rank report is needed as well. A pull-in gives up its precharged banks
+when work arrives, so a pulled-in REF never waits in front of a request.
 
 ``qz_sched_arb`` holds the checks of every request against the eligibility of
 its cycle, the held banks, the blocked line and the fixed priorities of both
