@@ -296,59 +296,50 @@ module qz_sched
 
   assign o_bank_has_hit = bank_has_hit_r;
 
-  // Find the longest programmed timing
-  // The refresh interval is not a wait
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [TIMING_W-1:0] longest_timing(input timing_t timing);
-    logic [TIMING_W-1:0] longest;
-    longest = timing.rcd;
-    for (int k = 0; k < 24; k++) begin
-      logic [TIMING_W-1:0] value;
-      case (k)
-        0: value = timing.rp;
-        1: value = timing.ras;
-        2: value = timing.rc;
-        3: value = timing.rtp;
-        4: value = timing.wr;
-        5: value = timing.rrd_s;
-        6: value = timing.rrd_l;
-        7: value = timing.faw;
-        8: value = timing.ccd_s;
-        9: value = timing.ccd_l;
-        10: value = timing.ccd_l_wr;
-        11: value = timing.wtr_s;
-        12: value = timing.wtr_l;
-        13: value = timing.rtw;
-        14: value = timing.rtrs;
-        15: value = timing.rfc;
-        16: value = timing.rfcsb;
-        17: value = timing.refsbrd;
-        18: value = timing.xp;
-        19: value = timing.xs;
-        20: value = timing.cksre;
-        21: value = timing.cpded;
-        22: value = timing.pd;
-        default: value = timing.wl;
-      endcase
-      if (value > longest) begin
-        longest = value;
-      end
-    end
-    return longest;
+  // Find the longest programmed timing in two steps, group maxima first
+  // The refresh interval is not a wait. A chain of 25 compares missed the
+  // clock, and the timings change only while the controller is stopped, so
+  // the extra cycle costs nothing.
+  localparam int TIMING_GROUPS = 5;
+
+  function automatic logic [TIMING_W-1:0] longest_of(
+      input logic [TIMING_W-1:0] a, input logic [TIMING_W-1:0] b, input logic [TIMING_W-1:0] c,
+      input logic [TIMING_W-1:0] d, input logic [TIMING_W-1:0] e);
+    logic [TIMING_W-1:0] ab;
+    logic [TIMING_W-1:0] cd;
+    logic [TIMING_W-1:0] abcd;
+    ab   = (a > b) ? a : b;
+    cd   = (c > d) ? c : d;
+    abcd = (ab > cd) ? ab : cd;
+    return (abcd > e) ? abcd : e;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [TIMING_GROUPS-1:0][TIMING_W-1:0] group_longest_r;
+
+  always_ff @(posedge i_clk) begin
+    group_longest_r[0] <= longest_of(i_timing.rcd, i_timing.rp, i_timing.ras, i_timing.rc,
+                                     i_timing.rtp);
+    group_longest_r[1] <= longest_of(i_timing.wr, i_timing.rrd_s, i_timing.rrd_l, i_timing.faw,
+                                     i_timing.ccd_s);
+    group_longest_r[2] <= longest_of(i_timing.ccd_l, i_timing.ccd_l_wr, i_timing.wtr_s,
+                                     i_timing.wtr_l, i_timing.rtw);
+    group_longest_r[3] <= longest_of(i_timing.rtrs, i_timing.rfc, i_timing.rfcsb,
+                                     i_timing.refsbrd, i_timing.xp);
+    group_longest_r[4] <= longest_of(i_timing.xs, i_timing.cksre, i_timing.cpded, i_timing.pd,
+                                     i_timing.wl);
+  end
 
   // A queued request can wait the longest timing without a candidate, and a
   // row owner holds its row for T_RCD beyond that
-  // The limits follow the longest timing a cycle later, which is harmless
-  // because the timings change only while the controller is stopped, and it
-  // keeps the search and the adders in separate cycles.
+  // The limits follow the longest timing a cycle later, which keeps the
+  // search and the adders in separate cycles.
   logic [TIMING_W-1:0] longest_r;
   logic [QUIET_W-1:0] quiet_limit_r;
   logic [OWN_W-1:0] own_limit_r;
 
   always_ff @(posedge i_clk) begin
-    longest_r     <= longest_timing(i_timing);
+    longest_r     <= longest_of(group_longest_r[0], group_longest_r[1], group_longest_r[2],
+                                group_longest_r[3], group_longest_r[4]);
     quiet_limit_r <= QUIET_W'(longest_r) + QUIET_W'(QUIET_MARGIN);
     own_limit_r   <= OWN_W'(i_timing.rcd) + OWN_W'(longest_r) + OWN_W'(QUIET_MARGIN);
   end
