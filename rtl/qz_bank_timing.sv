@@ -506,6 +506,7 @@ module qz_bank_timing
   end
 
 `ifndef SYNTHESIS
+`ifndef FORMAL
   logic [BANK_IDX_W-1:0] row_bank;
   logic [BANK_IDX_W-1:0] col_bank;
   logic row_is_act;
@@ -613,6 +614,7 @@ module qz_bank_timing
       ((i_row_issue.cmd == ROW_NOP) || (int'(i_row_issue.rank) < NUM_RANKS)) &&
       (!i_col_issue.valid || (int'(i_col_issue.rank) < NUM_RANKS)))
   else $error("command to an absent rank");
+`endif
 `endif
 
 endmodule

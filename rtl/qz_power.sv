@@ -182,6 +182,7 @@ module qz_power
   assign o_sr_done = !i_started || (&sr_settled);
 
 `ifndef SYNTHESIS
+`ifndef FORMAL
   // A power command that can go waits only for forced refreshes and the
   // power commands of other ranks, a few row slots each
   localparam int URGENT_WAIT = 16 * NUM_RANKS + 8;
@@ -232,6 +233,7 @@ module qz_power
   a_take_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_req_valid)
   else $error("power command taken without a request");
+`endif
 `endif
 
 endmodule

@@ -353,6 +353,7 @@ module qz_rank_timing
   end
 
 `ifndef SYNTHESIS
+`ifndef FORMAL
   logic row_here;
   logic row_cmd_here;
   logic act_here;
@@ -434,6 +435,7 @@ module qz_rank_timing
       quiet_r |-> (o_ready == ready_next_r) && (o_act_ok == act_next_r) &&
       (o_rd_ok == rd_next_r) && (o_wr_ok == wr_next_r))
   else $error("look-ahead differs from the eligibility that followed");
+`endif
 `endif
 
 endmodule

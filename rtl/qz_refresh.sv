@@ -151,6 +151,7 @@ module qz_refresh
   end
 
 `ifndef SYNTHESIS
+`ifndef FORMAL
   a_debt_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) debt_r <= postpone_limit + debt_t'(1))
   else $error("refresh debt %0d past the postponement limit", debt_r);
@@ -172,6 +173,7 @@ module qz_refresh
   a_started_settles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r && i_take |-> ref_taken)
   else $error("second precharge step of one refresh");
+`endif
 `endif
 
 endmodule

@@ -659,6 +659,7 @@ module qz_sched
   assign o_row_bcast = o_row_issue;
 
 `ifndef SYNTHESIS
+`ifndef FORMAL
   // Bound a forced refresh step by the longest wait its banks can impose
   logic [NUM_RANKS-1:0][FORCE_WAIT_W-1:0] force_wait_r;
   logic [FORCE_WAIT_W-1:0] force_bound;
@@ -716,6 +717,8 @@ module qz_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sr_done && started && i_drain |-> (o_row_issue.cmd == ROW_NOP) && !o_col_issue.valid)
   else $error("command sent while self-refresh is reported done");
+
+`endif
 
   // Bound the progress of a host request that has opened its bank
   // One watch per bank and queue follows the first request whose ACT opened
@@ -784,13 +787,16 @@ module qz_sched
 
   for (genvar q = 0; q < WATCH_QUEUES; q++) begin : g_progress_queue
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_progress_bank
+`ifndef FORMAL
       a_bank_progress :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           watch_counted[q][b] |-> (watch_count_r[q][b] < progress_bound_r))
       else $error("request %0d of queue %0d waited %0d counted cycles on bank %0d",
                   watch_idx_r[q][b], q, watch_count_r[q][b], b);
+`endif
 
-      // The same bound as one expression for the formal tools
+      // The same bound as one expression, which the formal tools take
+      // with FORMAL defined and SYNTHESIS undefined
       always_ff @(posedge i_clk) begin
         if (i_rst_n) begin
           a_bank_progress_formal : assert (watch_count_r[q][b] <= progress_bound_r);

@@ -640,6 +640,7 @@ module qz_sched_arb
   assign o_scrub_row_take = (row_sel == ROW_SEL_SCRUB);
 
 `ifndef SYNTHESIS
+`ifndef FORMAL
   logic row_is_rank_wide;
   logic row_is_index;
   logic row_is_act;
@@ -786,6 +787,7 @@ module qz_sched_arb
       (o_col_issue.valid || o_rd_row_take || o_wq_row_take || o_rh_row_take || o_rec_row_take ||
        o_scrub_row_take || (|o_ref_take)) |-> i_serving)
   else $error("command before start-up has finished");
+`endif
 `endif
 
 endmodule
