@@ -649,7 +649,10 @@ oldest row hit whose timing allows a column command wins the column slot, and
 the oldest request whose bank needs a row command wins the row slot. A bank
 with pending hits to its open row is not precharged unless a request to it has
 waited longer than ``STARVE_CAP`` cycles. A column command carries
-auto-precharge when no other queued request hits its row.
+auto-precharge when no other queued request hits its row and no scrub read
+owns the row (see Row ownership). During an ADR drain the held host reads
+count as hits neither for auto-precharge nor against a precharge, because
+they cannot issue until the drain ends.
 
 The direction switches to writes when the write queue holds ``WM_HIGH`` entries,
 when no reads are waiting for DRAM, or when a write has waited longer than
@@ -662,6 +665,115 @@ The other requesters share the command slots in a fixed priority: a forced
 refresh, then ADR drain work, row-hammer mitigation, ECC recovery, host
 requests, scrub and power-down.
 
+Row ownership
+~~~~~~~~~~~~~
+
+A row opened by an ACT of the read queue, the write queue or the scrubber
+belongs to the request that opened it, named by its requester and its queue
+entry. While the row belongs to the request, no PRE of the read queue, the
+write queue or the scrubber goes to its bank, and no refresh below its
+postponement limit precharges the bank. Without this rule two urgent requests
+to other rows of one bank (for example a starved read and an RMW read that a
+host read waits on) can precharge each other's row before its column command
+whenever ``T_RCD`` is longer than ``T_RAS``, and neither ever issues.
+
+The row stops belonging to the request in the first cycle in which one of
+these holds:
+
+* The request's column command has issued.
+* The bank has closed. While the row belongs to a request, only a forced
+  refresh, power control, the tracker or the recovery engine can close it.
+  A host owner's own row hit keeps auto-precharge off the column commands of
+  other requests to the row, and a row that a scrub read owns takes no
+  auto-precharge from another request's column command.
+* An ADR drain has started and the request is a host read or a scrub read,
+  which the drain holds.
+* ``T_RCD + T_MAX + 8`` cycles have passed since the ACT, where ``T_MAX`` is
+  the longest programmed timing other than ``T_REFI``.
+
+A turn of the direction does not end ownership, so a request that keeps its
+row across a turn issues as soon as its direction comes back. The time limit
+frees a bank whose request cannot use it yet, such as a write whose ACT
+issued just before the direction turned to reads, or a partial write that a
+later host write completes between its RMW read's ACT and the RMW read, and
+which then waits for write mode as a full write.
+
+Progress bound
+~~~~~~~~~~~~~~
+
+Once a host request has opened its bank, its column command issues within
+``(RQ_DEPTH + WQ_DEPTH + 1) * (6 * T_MAX + 16) + max(STARVE_CAP,
+WRITE_AGE_CAP)`` counted cycles, with
+``RQ_DEPTH`` and ``WQ_DEPTH`` the entries of the read queue and the write
+queue of a subchannel (64 each). The request may lose its row and open it
+again in that time. Every cycle is counted except one in which:
+
+* a column command issues, to any bank,
+* the request's column command is not allowed or may not be: a host read in
+  write mode or during an ADR drain, a write-queue request in read mode while
+  the write queue offers no RMW read, a host read or a write-queue request
+  (which may be an RMW read) while the PHY has no read credit, or any request
+  while an isolation blocks a line of the subchannel,
+* its bank is held by the tracker or the recovery engine, or reserved by a
+  forced refresh, or its rank is held by power control.
+
+A forced refresh takes a rank at most once per ``T_REFI``, so the bound
+assumes ``T_REFI`` longer than ``T_WR + T_RP + T_RFC + T_RCD + T_MAX + 8``
+(with ``REF.SAMEBANK``, ``T_WR + 4 * (T_RP + T_RFCSB) + T_RCD + T_MAX + 8``).
+With a shorter ``T_REFI`` refresh alone fills the rank, and the refresh debt
+limit cannot hold either.
+
+Requesters that close a row
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every requester that can close a row under a request that waits for it
+lets that request progress, by the rule in the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester that closes the row
+     - Rule that prevents a livelock
+   * - Another host request, of either queue
+     - Row ownership. A request can close the row only after the owner's
+       column command, which is progress, or once the owner can no longer
+       use it. Each round therefore serves a request, and the oldest request
+       to the bank is served once the older ones are.
+   * - Scrub read
+     - Row ownership applies to the scrubber as to the host queues, so a
+       scrub read and a host request never undo each other. A scrub read
+       closes a row with pending hits only after it has waited
+       ``STARVE_CAP`` cycles.
+   * - Forced refresh
+     - It reserves its banks, closes them once and issues its REF, after
+       which the reservation ends. It takes a rank at most once per
+       ``T_REFI``, so a request that loses its row opens it again and has the
+       rest of the interval for its column command.
+   * - Refresh below its postponement limit
+     - It precharges no bank whose row belongs to a request or is held, and
+       it runs only in a pause of the rank's work.
+   * - ADR drain
+     - Host reads and scrub reads stop, lose their rows and no longer count
+       as hits, so a held read keeps no bank from the drain's writes. The
+       drain issues writes and RMW reads under row ownership. PREab and SRE
+       come only when no write, isolation or neighbor refresh is left, so
+       they close no row that a request waits for.
+   * - Row-hammer mitigation
+     - The tracker holds its bank from the trigger to its last PRE and no
+       other requester opens it meanwhile. A neighbor refresh ends after four
+       ACT and PRE pairs, and a sweep after 65,536. After its trigger a row is
+       in the recent-aggressor table with a count of 0, or its bank has been
+       swept, so the next ACT of the request that lost its row does not
+       trigger again.
+   * - Recovery engine
+     - It holds the bank of the isolated line, so no lower requester opens
+       or closes it and a lower requester's column command to it carries no
+       auto-precharge. An isolation is a fixed sequence of reads and writes
+       of one line, so the hold ends.
+   * - Power control
+     - PDE goes only to a rank with every bank closed and no request
+       pending. PREab and SRE of an ADR come after the drain has finished.
+
 Refresh
 -------
 
@@ -671,18 +783,20 @@ the rank is busy, up to ``REF.POSTPONE`` intervals, pulled in by up to
 reaches the postponement limit. The debt never exceeds ``REF.POSTPONE + 1``.
 A rank is busy while a queued request or another requester asks for it,
 and for 15 cycles after that. A refresh that is owed but not forced goes in
-any such pause. A pull-in needs a rank that is truly idle: the write queue of
-its subchannel is empty, and the rank has been quiet since start-up and since
-its last read for 8 cycles more than the longest programmed timing, because a
-queued read can wait that long before it asks. A pull-in gives way as soon
-as a request arrives, also between its precharge and its REF.
+any such pause. A pull-in needs a rank that is truly idle: neither queue holds
+a request for it, the write queue of its subchannel is empty, and the rank has
+been quiet since start-up and since its last read for 8 cycles more than the
+longest programmed timing. A pull-in gives way as soon as a request arrives,
+also between its precharge and its REF.
 
 With ``REF.SAMEBANK`` clear, a refresh is a REFab after every bank of the rank
 is precharged. With ``REF.SAMEBANK`` set, a refresh interval is served by four
 REFsb commands, to bank index 0, 1, 2 and 3 in turn, each after a PREsb of that
 bank index (or with the bank index already closed). A forced refresh reserves
 its banks (the rank for REFab, the bank index for REFsb), and no requester
-below it activates a reserved bank until the REF has issued.
+below it activates a reserved bank until the REF has issued. A refresh below
+its postponement limit does not precharge a bank whose row belongs to a
+request (see Row ownership) or that the tracker or the recovery engine holds.
 
 ECC
 ---
@@ -1078,11 +1192,13 @@ than ``T_CPDED`` and ``T_PD`` after PDE, as soon as any requester needs it, a
 refresh falls due, or an ADR starts. No command goes to the rank for ``T_XP``
 after PDX. A rank in power-down does not pull refreshes in.
 
-The queues of a subchannel are shared by its ranks, so a request waiting in
-either queue counts as a queued request for every rank of the subchannel. A
-rank therefore enters power-down only when both queues are empty, and any
-request that arrives wakes every rank of the subchannel that is in
-power-down. A refresh that is owed also keeps a rank out of power-down.
+Each queue reports for every rank whether it holds a request for that rank,
+including reads that wait for an isolation and RMW reads. A rank enters
+power-down only when neither queue of its subchannel holds a request for it,
+and a queued request wakes only the rank it needs. The other requesters name
+their rank in the same way. Reads in flight and pending write data are seen
+for the whole subchannel, because the PHY interface does not tell the ranks
+apart. A refresh that is owed also keeps a rank out of power-down.
 
 Registers
 ---------

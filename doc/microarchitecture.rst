@@ -148,7 +148,9 @@ which is the entry's own address while the entry is live.
        command, so that a younger request cannot overtake an older one.
        ``can_rd`` and ``can_wr`` also require an open bank. ``can_act``
        requires a closed bank that is not reserved by refresh or held by
-       another requester.
+       another requester. ``can_pre`` is held low while the bank's row
+       belongs to a request (see Requesters of the command slots), so a
+       queue does not pick a PRE that the scheduler would refuse.
    * - ``row_bcast_valid``, ``row_bcast``
      - scheduler to queues
      - The row command issued in this cycle (``row_issue_t``). ACT sets the
@@ -157,13 +159,15 @@ which is the entry's own address while the entry is live.
        banks they close.
    * - ``bank_has_hit``
      - scheduler to queues
-     - Registered OR of both queues' ``hit_any``. A PRE candidate is formed
-       only for a bank without pending hits, unless the candidate is urgent.
+     - Registered OR of both queues' ``hit_any``, without the read queue's
+       during a drain. A PRE candidate is formed only for a bank without
+       pending hits, unless the candidate is urgent.
    * - ``hit_any``, ``hit_multi``
      - each queue to scheduler
      - Per bank, at least one and at least two DRAM-bound entries of this queue
        are row hits. The scheduler sets auto-precharge on a column command when
-       no other entry of either queue hits that row.
+       no other entry of either queue hits that row (the read queue's entries
+       are left out during a drain).
    * - ``rd_col_cand``, ``rd_row_cand``
      - ``qz_rq`` to scheduler
      - ``col_cand_t`` and ``row_cand_t``. ``urgent`` is set when the entry has
@@ -185,6 +189,12 @@ which is the entry's own address while the entry is live.
      - queues to scheduler
      - ``qz_rq``: number of DRAM-bound reads and ``starved``. ``qz_wq``:
        occupancy and ``aged``.
+   * - ``rank_pending``
+     - each queue to scheduler
+     - One registered bit per rank, high while the queue holds a request for
+       that rank, including reads that wait for an isolation and RMW reads.
+       The scheduler takes them as ``i_rq_rank_pending`` and
+       ``i_wq_rank_pending`` for power-down and pull-in refresh.
 
 A row command and a column command never go to the same bank in one cycle, and
 a column command never goes to a rank that receives PREab, REFab, SRE or PDE in
@@ -283,6 +293,21 @@ broadcast.
 Drain mode (``i_drain``) forces write mode, refuses host RD, ACT and PRE of
 the read queue, and refuses scrub requests. RMW reads and everything above
 the host in priority go on.
+
+``qz_sched_arb`` keeps the owner of every bank's open row (see Row ownership
+in the interface specification) in registers per bank: the requester (read
+queue, write queue or scrubber), the entry index of the queue's candidate and
+an age count. The take of an ACT of one of these requesters sets them. They
+clear in the cycle after the owner's column take (the same requester and
+index, to the same bank), after the bank state shows the bank closed, after
+``drain`` rises for a read or scrub owner, and when the age reaches
+``T_RCD + T_MAX + 8``. ``qz_sched`` registers the longest timing and forms the
+limit from it a cycle later. The owned bits stop the PREs of the host queues
+and the scrubber in the issue check, mask ``can_pre`` and count as held banks
+for a refresh below its postponement limit. A scrub-owned bit also keeps
+auto-precharge off the column commands of other requesters to the bank. Only
+registered bits reach the slot checks, so ownership adds no logic between a
+candidate and the row issue.
 
 The ACT spacing of the tracker (no ACT of a rank in the cycle after another)
 is applied in ``qz_bank_timing`` as a floor of 2 on ``T_RRD_S`` and
@@ -514,20 +539,24 @@ debt after SRX. The waits of ``T_XP``, ``T_XS``, ``T_CKSRE``, ``T_CPDED`` and
 ``T_PD`` are counted in ``qz_rank_timing``, so the eligibility vectors stay
 exact, and the vectors of a rank that ``qz_power`` holds are low.
 
-The queues report their occupancy for the whole subchannel, so power control
-treats a request in either queue as work for every rank. A rank is idle for
-power-down only while both queues are empty, no other requester names the
-rank, its banks are closed, no refresh of the rank is requested or owed, and
-``qz_phy_if`` reports no read in flight and no write data pending
-(``phy_idle``). Any queued request wakes every rank in power-down. An owed
+The queues report per rank whether they hold a request for it
+(``rank_pending``), so power control sees the host work of each rank. A
+rank is idle for power-down only while neither queue has a request pending
+for it, no other requester names the rank, its banks are closed, no refresh
+of the rank is requested or owed, and ``qz_phy_if`` reports no read in flight
+and no write data pending (``phy_idle``, for the whole subchannel). A rank in
+power-down wakes when a queue reports a request for it, a candidate or row
+hit names it, another requester names it, or a refresh is owed, so a request
+wakes only the rank it needs. An owed
 refresh goes when no candidate or row hit has named the rank for 15 cycles.
-A pull-in is kept off while the write queue holds an entry or a read
-candidate or row hit names the rank, and until the rank has been quiet for 8
-cycles more than the longest programmed timing, counted from start-up and
-from its last host command. That is the longest a queued read can wait without a
-candidate, so reads are seen per rank and a busy rank does not stop the
-pull-ins of an idle one. A pull-in gives up its precharged banks when work
-arrives, so a pulled-in REF never waits in front of a request.
+A pull-in is kept off while either queue reports a request for the rank, the
+write queue holds an entry, or a candidate or row hit names the rank, and
+until the rank has been quiet for 8 cycles more than the longest programmed
+timing, counted from start-up and from its last host command. The quiet time
+alone does not cover a read that waits for the direction to turn while
+requests of another rank hold the read queue's row candidate, so the
+per-rank report is needed as well. A pull-in gives up its precharged banks
+when work arrives, so a pulled-in REF never waits in front of a request.
 
 ``qz_sched_arb`` holds the checks of every request against the eligibility of
 its cycle, the held banks, the blocked line and the fixed priorities of both

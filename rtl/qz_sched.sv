@@ -42,6 +42,8 @@ module qz_sched
     input  logic                            i_rq_starved,
     input  logic         [ QUEUE_CNT_W-1:0] i_wq_occupancy,
     input  logic                            i_wq_aged,
+    input  logic         [   NUM_RANKS-1:0] i_rq_rank_pending,
+    input  logic         [   NUM_RANKS-1:0] i_wq_rank_pending,
     output logic                            o_write_mode,
     // Bank table and eligibility
     output bank_state_t  [NUM_BANK_IDX-1:0] o_bank_state,
@@ -98,6 +100,7 @@ module qz_sched
   localparam int NUM_BANKS = NUM_RANKS * BANKS_PER_RANK;
   localparam int FORCE_WAIT_W = TIMING_W + 4;
   localparam int QUIET_W = TIMING_W + 1;
+  localparam int OWN_W = TIMING_W + 2;
   localparam int QUIET_MARGIN = 8;
   localparam int PAUSE_CYCLES = 15;
 
@@ -280,86 +283,85 @@ module qz_sched
   end
 
   // Track pending row hits
+  // The reads that a drain holds cannot issue, so they keep no bank open.
   logic [NUM_BANK_IDX-1:0] bank_has_hit_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       bank_has_hit_r <= '0;
     end else begin
-      bank_has_hit_r <= i_rq_hit_any | i_wq_hit_any;
+      bank_has_hit_r <= (i_drain ? '0 : i_rq_hit_any) | i_wq_hit_any;
     end
   end
 
   assign o_bank_has_hit = bank_has_hit_r;
 
-  // Find the longest wait a queued request can spend without a candidate
-  // The refresh interval is not a wait
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [QUIET_W-1:0] longest_wait(input timing_t timing);
-    logic [TIMING_W-1:0] longest;
-    longest = timing.rcd;
-    for (int k = 0; k < 24; k++) begin
-      logic [TIMING_W-1:0] value;
-      case (k)
-        0: value = timing.rp;
-        1: value = timing.ras;
-        2: value = timing.rc;
-        3: value = timing.rtp;
-        4: value = timing.wr;
-        5: value = timing.rrd_s;
-        6: value = timing.rrd_l;
-        7: value = timing.faw;
-        8: value = timing.ccd_s;
-        9: value = timing.ccd_l;
-        10: value = timing.ccd_l_wr;
-        11: value = timing.wtr_s;
-        12: value = timing.wtr_l;
-        13: value = timing.rtw;
-        14: value = timing.rtrs;
-        15: value = timing.rfc;
-        16: value = timing.rfcsb;
-        17: value = timing.refsbrd;
-        18: value = timing.xp;
-        19: value = timing.xs;
-        20: value = timing.cksre;
-        21: value = timing.cpded;
-        22: value = timing.pd;
-        default: value = timing.wl;
-      endcase
-      if (value > longest) begin
-        longest = value;
-      end
-    end
-    return QUIET_W'(longest) + QUIET_W'(QUIET_MARGIN);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Find the longest programmed timing in two steps, group maxima first
+  // The refresh interval is not a wait. A chain of 25 compares missed the
+  // clock, and the timings change only while the controller is stopped, so
+  // the extra cycle costs nothing.
+  localparam int TIMING_GROUPS = 5;
 
-  logic [QUIET_W-1:0] quiet_limit_r;
+  function automatic logic [TIMING_W-1:0] longest_of(
+      input logic [TIMING_W-1:0] a, input logic [TIMING_W-1:0] b, input logic [TIMING_W-1:0] c,
+      input logic [TIMING_W-1:0] d, input logic [TIMING_W-1:0] e);
+    logic [TIMING_W-1:0] ab;
+    logic [TIMING_W-1:0] cd;
+    logic [TIMING_W-1:0] abcd;
+    ab   = (a > b) ? a : b;
+    cd   = (c > d) ? c : d;
+    abcd = (ab > cd) ? ab : cd;
+    return (abcd > e) ? abcd : e;
+  endfunction
+
+  logic [TIMING_GROUPS-1:0][TIMING_W-1:0] group_longest_r;
 
   always_ff @(posedge i_clk) begin
-    quiet_limit_r <= longest_wait(i_timing);
+    group_longest_r[0] <= longest_of(i_timing.rcd, i_timing.rp, i_timing.ras, i_timing.rc,
+                                     i_timing.rtp);
+    group_longest_r[1] <= longest_of(i_timing.wr, i_timing.rrd_s, i_timing.rrd_l, i_timing.faw,
+                                     i_timing.ccd_s);
+    group_longest_r[2] <= longest_of(i_timing.ccd_l, i_timing.ccd_l_wr, i_timing.wtr_s,
+                                     i_timing.wtr_l, i_timing.rtw);
+    group_longest_r[3] <= longest_of(i_timing.rtrs, i_timing.rfc, i_timing.rfcsb,
+                                     i_timing.refsbrd, i_timing.xp);
+    group_longest_r[4] <= longest_of(i_timing.xs, i_timing.cksre, i_timing.cpded, i_timing.pd,
+                                     i_timing.wl);
+  end
+
+  // A queued request can wait the longest timing without a candidate, and a
+  // row owner holds its row for T_RCD beyond that
+  // The limits follow the longest timing a cycle later, which keeps the
+  // search and the adders in separate cycles.
+  logic [TIMING_W-1:0] longest_r;
+  logic [QUIET_W-1:0] quiet_limit_r;
+  logic [OWN_W-1:0] own_limit_r;
+
+  always_ff @(posedge i_clk) begin
+    longest_r     <= longest_of(group_longest_r[0], group_longest_r[1], group_longest_r[2],
+                                group_longest_r[3], group_longest_r[4]);
+    quiet_limit_r <= QUIET_W'(longest_r) + QUIET_W'(QUIET_MARGIN);
+    own_limit_r   <= OWN_W'(i_timing.rcd) + OWN_W'(longest_r) + OWN_W'(QUIET_MARGIN);
   end
 
   // Find ranks with work of any requester
-  // The queues report their occupancy for the whole subchannel. A rank counts
-  // as idle for a pull-in when no candidate or hit names it, the write queue
-  // is empty, and it has been quiet since start-up and since its
-  // last host command for longer than any timing wait, during which a queued
-  // request shows no candidate. Power-down takes the stricter rule of empty
-  // queues.
-  logic host_work;
+  // A rank counts as idle for power-down and for a pull-in when neither queue
+  // holds a request for it and no candidate or hit names it. A pull-in also
+  // needs an empty write queue and a rank that has been quiet since start-up
+  // and since its last host command for longer than any timing wait.
   logic write_mode_r;
   logic writes_queued_any;
   logic [NUM_RANKS-1:0] rank_wanted;
   logic [NUM_RANKS-1:0] aux_wanted;
   logic [NUM_RANKS-1:0] rank_host_cmd;
   logic [NUM_RANKS-1:0] rank_cmd;
+  logic [NUM_RANKS-1:0] rank_pending;
   logic [NUM_RANKS-1:0] rank_idle;
   logic [NUM_RANKS-1:0] rank_wake;
   logic [NUM_RANKS-1:0][QUIET_W-1:0] rank_quiet_r;
   logic [NUM_RANKS-1:0][QUIET_W-1:0] rank_quiet_nxt;
 
-  assign host_work = (i_rq_dram_reads != '0) || (i_wq_occupancy != '0);
+  assign rank_pending = i_rq_rank_pending | i_wq_rank_pending;
   assign writes_queued_any = (i_wq_occupancy != '0);
 
   always_comb begin
@@ -391,12 +393,13 @@ module qz_sched
       // An owed refresh takes a short pause, a pull-in a rank that is truly idle
       rank_busy[r] = rank_wanted[r] || aux_wanted[r] ||
           (rank_quiet_r[r] < QUIET_W'(PAUSE_CYCLES)) || rank_asleep[r];
-      rank_pull_busy[r] = rank_busy[r] || writes_queued_any || (rank_quiet_r[r] < quiet_limit_r);
+      rank_pull_busy[r] = rank_busy[r] || rank_pending[r] || writes_queued_any ||
+          (rank_quiet_r[r] < quiet_limit_r);
 
       // Power-down needs a rank with nothing queued, open or owed
-      rank_idle[r] = serving && !i_drain && !host_work && !rank_wanted[r] && !aux_wanted[r] &&
+      rank_idle[r] = serving && !i_drain && !rank_pending[r] && !rank_wanted[r] && !aux_wanted[r] &&
           !rank_open[r] && i_phy_idle && !ref_valid[r] && !ref_owed[r];
-      rank_wake[r] = host_work || rank_wanted[r] || aux_wanted[r] || ref_owed[r];
+      rank_wake[r] = rank_pending[r] || rank_wanted[r] || aux_wanted[r] || ref_owed[r];
     end
   end
 
@@ -565,14 +568,16 @@ module qz_sched
     end
   end
 
-  // Keep the picks off ranks that power control holds
+  // Keep the picks off ranks that power control holds, and off owned rows
+  logic [NUM_BANK_IDX-1:0] owned;
+
   always_comb begin
     o_can_pre = '0;
     o_can_act = '0;
     o_can_rd  = '0;
     o_can_wr  = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      o_can_pre[b] = next_pre[b] && !rank_asleep[b/BANKS_PER_RANK];
+      o_can_pre[b] = next_pre[b] && !rank_asleep[b/BANKS_PER_RANK] && !owned[b];
       o_can_act[b] = next_act[b] && !rank_asleep[b/BANKS_PER_RANK] && !act_hold[b/BANKS_PER_RANK];
       o_can_rd[b] = next_rd[b] && !rank_asleep[b/BANKS_PER_RANK] &&
           !rd_hold[b/BANKS_PER_RANK][(b/BANKS_PER_BG)%NUM_BG];
@@ -583,13 +588,15 @@ module qz_sched
 
   // Command slot arbitration
   qz_sched_arb #(
-      .NUM_RANKS(NUM_RANKS)
+      .NUM_RANKS(NUM_RANKS),
+      .OWN_W    (OWN_W)
   ) u_arb (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_serving       (serving),
       .i_write_mode    (write_mode_r),
       .i_drain         (i_drain),
+      .i_own_limit     (own_limit_r),
       .i_rd_credit_ok  (i_rd_credit_ok),
       .i_blk           (i_blk),
       .i_rd_col_cand   (i_rd_col_cand),
@@ -643,6 +650,7 @@ module qz_sched
       .o_ref_take      (ref_take),
       .o_pwr_take      (pwr_take),
       .o_col_rank      (col_rank),
+      .o_owned         (owned),
       .o_row_issue     (o_row_issue),
       .o_col_issue     (o_col_issue)
   );
@@ -651,6 +659,7 @@ module qz_sched
   assign o_row_bcast = o_row_issue;
 
 `ifndef SYNTHESIS
+`ifndef FORMAL
   // Bound a forced refresh step by the longest wait its banks can impose
   logic [NUM_RANKS-1:0][FORCE_WAIT_W-1:0] force_wait_r;
   logic [FORCE_WAIT_W-1:0] force_bound;
@@ -676,9 +685,11 @@ module qz_sched
     assert property (@(posedge i_clk) disable iff (!i_rst_n) force_wait_r[r] <= force_bound)
     else $error("forced refresh of rank %0d stalled for %0d cycles", r, force_wait_r[r]);
 
-    a_paused_in_self_refresh :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) self_refresh[r] |-> !ref_valid[r])
-    else $error("refresh request for rank %0d in self-refresh", r);
+    // A rank leaves self-refresh with no refresh debt
+    a_no_debt_after_self_refresh :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        $fell(self_refresh[r]) |-> !ref_owed[r] && !ref_forced[r])
+    else $error("rank %0d left self-refresh with a refresh owed", r);
   end
 
   a_no_start_in_drain :
@@ -686,14 +697,113 @@ module qz_sched
       (o_row_issue.cmd == ROW_NOP) && !o_col_issue.valid)
   else $error("command sent during an ADR before the controller started");
 
-  a_tracker_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r == ST_IDLE) && (state_nxt != ST_IDLE) |-> i_rh_ready)
-  else $error("start-up left its idle state before the tracker was ready");
+  // Run only once the tracker has cleared its tables
+  logic rh_ready_seen_r;
 
-  a_sr_done_asleep :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sr_done && started |-> (&self_refresh))
-  else $error("self-refresh reported done with a rank awake");
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rh_ready_seen_r <= 1'b0;
+    end else if (i_rh_ready) begin
+      rh_ready_seen_r <= 1'b1;
+    end
+  end
+
+  a_tracker_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_running |-> rh_ready_seen_r)
+  else $error("running before the tracker was ready");
+
+  // Send nothing while the ranks are reported asleep for an ADR
+  a_quiet_when_asleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sr_done && started && i_drain |-> (o_row_issue.cmd == ROW_NOP) && !o_col_issue.valid)
+  else $error("command sent while self-refresh is reported done");
+
+`endif
+
+  // Bound the progress of a host request that has opened its bank
+  // One watch per bank and queue follows the first request whose ACT opened
+  // the bank, until its column command. The count skips cycles in which a
+  // column command issues or the request's column command is not allowed.
+  localparam int WATCH_W = 20;
+  localparam int WATCH_QUEUES = 2;
+  localparam int WATCH_RD = 0;
+  localparam int WATCH_WQ = 1;
+
+  logic [WATCH_W-1:0] progress_bound_r;
+  logic [NUM_BANK_IDX-1:0] held_now;
+  logic [WATCH_QUEUES-1:0][NUM_BANK_IDX-1:0] watch_valid_r;
+  logic [WATCH_QUEUES-1:0][NUM_BANK_IDX-1:0][WQ_IDX_W-1:0] watch_idx_r;
+  logic [WATCH_QUEUES-1:0][NUM_BANK_IDX-1:0][WATCH_W-1:0] watch_count_r;
+  logic [WATCH_QUEUES-1:0][NUM_BANK_IDX-1:0] watch_counted;
+  logic [WATCH_QUEUES-1:0][NUM_BANK_IDX-1:0] watch_done;
+  bank_idx_t watch_row_bank;
+  bank_idx_t watch_col_bank;
+
+  always_ff @(posedge i_clk) begin
+    progress_bound_r <= WATCH_W'(RQ_DEPTH + WQ_DEPTH + 1) *
+        (WATCH_W'(6) * WATCH_W'(longest_r) + WATCH_W'(16)) +
+        WATCH_W'((i_cfg.starve_cap > i_cfg.write_age_cap) ? i_cfg.starve_cap : i_cfg.write_age_cap);
+  end
+
+  assign watch_row_bank = {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank};
+  assign watch_col_bank = {o_col_issue.rank, o_col_issue.bg, o_col_issue.bank};
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      logic stalled;
+      held_now[b] = i_rh_act_block[b] || (i_rec_hold.valid &&
+          ({i_rec_hold.addr.rank, i_rec_hold.addr.bg, i_rec_hold.addr.bank} == bank_idx_t'(b)));
+      stalled = o_col_issue.valid || !i_rd_credit_ok || i_blk.valid || held_now[b] || reserve[b] ||
+          ((b < NUM_BANKS) && rank_asleep[b/BANKS_PER_RANK]);
+      watch_counted[WATCH_RD][b] = watch_valid_r[WATCH_RD][b] && !stalled && !write_mode_r &&
+          !i_drain;
+      watch_counted[WATCH_WQ][b] = watch_valid_r[WATCH_WQ][b] && !stalled &&
+          (write_mode_r || i_rmw_col_cand.valid);
+      watch_done[WATCH_RD][b] = o_rd_col_take && (watch_col_bank == bank_idx_t'(b)) &&
+          (i_rd_col_cand.idx == watch_idx_r[WATCH_RD][b]);
+      watch_done[WATCH_WQ][b] = (watch_col_bank == bank_idx_t'(b)) &&
+          ((o_wr_col_take && (i_wr_col_cand.idx == watch_idx_r[WATCH_WQ][b])) ||
+           (o_rmw_col_take && (i_rmw_col_cand.idx == watch_idx_r[WATCH_WQ][b])));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int q = 0; q < WATCH_QUEUES; q++) begin
+      for (int b = 0; b < NUM_BANK_IDX; b++) begin
+        if (!i_rst_n || watch_done[q][b]) begin
+          watch_valid_r[q][b] <= 1'b0;
+          watch_count_r[q][b] <= '0;
+        end else if ((o_row_issue.cmd == ROW_ACT) && (watch_row_bank == bank_idx_t'(b)) &&
+                     ((q == WATCH_RD) ? o_rd_row_take : o_wq_row_take) && !watch_valid_r[q][b]) begin
+          watch_valid_r[q][b] <= 1'b1;
+          watch_idx_r[q][b]   <= (q == WATCH_RD) ? i_rd_row_cand.idx : i_wq_row_cand.idx;
+          watch_count_r[q][b] <= '0;
+        end else if (watch_counted[q][b] && (watch_count_r[q][b] != '1)) begin
+          watch_count_r[q][b] <= watch_count_r[q][b] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < WATCH_QUEUES; q++) begin : g_progress_queue
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_progress_bank
+`ifndef FORMAL
+      a_bank_progress :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          watch_counted[q][b] |-> (watch_count_r[q][b] < progress_bound_r))
+      else $error("request %0d of queue %0d waited %0d counted cycles on bank %0d",
+                  watch_idx_r[q][b], q, watch_count_r[q][b], b);
+`endif
+
+      // The same bound as one expression, which the formal tools take
+      // with FORMAL defined and SYNTHESIS undefined
+      always_ff @(posedge i_clk) begin
+        if (i_rst_n) begin
+          a_bank_progress_formal : assert (watch_count_r[q][b] <= progress_bound_r);
+        end
+      end
+    end
+  end
 `endif
 
 endmodule

@@ -10,7 +10,7 @@ module tb_sched;
 
   localparam int NUM_RANKS = 2;
   localparam int SLOTS = 16;
-  localparam int NUM_TESTS = 22;
+  localparam int NUM_TESTS = 26;
   localparam longint NEVER = -64'sd1000000000;
   localparam int DRAIN_LIMIT = 400000;
   localparam longint WATCHDOG_CYCLES = 64'd20000000;
@@ -57,6 +57,8 @@ module tb_sched;
   logic rq_starved;
   logic [QUEUE_CNT_W-1:0] wq_occupancy;
   logic wq_aged;
+  logic [NUM_RANKS-1:0] rq_rank_pending;
+  logic [NUM_RANKS-1:0] wq_rank_pending;
   logic write_mode;
   bank_state_t [NUM_BANK_IDX-1:0] bank_state;
   logic [NUM_BANK_IDX-1:0] can_act;
@@ -121,6 +123,8 @@ module tb_sched;
       .i_rq_starved     (rq_starved),
       .i_wq_occupancy   (wq_occupancy),
       .i_wq_aged        (wq_aged),
+      .i_rq_rank_pending(rq_rank_pending),
+      .i_wq_rank_pending(wq_rank_pending),
       .o_write_mode     (write_mode),
       .o_bank_state     (bank_state),
       .o_can_act        (can_act),
@@ -210,6 +214,13 @@ module tb_sched;
     bit split_ranks;
     bit act_spacing;
     int rh_wait;
+    bit one_bank;
+    bit urgent_pre_any;
+    bit rcd_over_ras;
+    longint watchdog;
+    int drain_bound;
+    int caps;
+    bit rank0_only;
   } test_t;
 
   test_t test;
@@ -297,6 +308,20 @@ module tb_sched;
     end
     e.col  = rand_range(0, (1 << COL_W) - 1);
     e.born = cycle;
+
+    // Every request of the test goes to one bank
+    if (test.one_bank) begin
+      e.rank = 0;
+      e.bg   = 0;
+      e.bank = hot_index;
+      e.row  = rows_pool[bank_index(e.rank, e.bg, e.bank)][rand_range(0, 2)];
+    end
+
+    // Host traffic of rank 0 alone
+    if (test.rank0_only) begin
+      e.rank = 0;
+      e.row  = rows_pool[bank_index(e.rank, e.bg, e.bank)][rand_range(0, 2)];
+    end
 
     // Reads to rank 0 keep read mode while the writes of rank 1 wait unseen
     if (test.split_ranks) begin
@@ -593,6 +618,9 @@ module tb_sched;
       end
       ROW_PDX: begin
         if (!cr[r].in_pd) fail($sformatf("PDX to rank %0d outside power-down", r));
+
+        // Only the rank that work needs is woken
+        if (!wake_wanted(r)) fail($sformatf("PDX to rank %0d with nothing for it", r));
         need("tCPDED", d, cr[r].t_pde, int'(timing.cpded), 1'b0, 1'b0);
         need("tPD", d, cr[r].t_pde, int'(timing.pd), 1'b0, 1'b0);
         cr[r].in_pd = 1'b0;
@@ -695,7 +723,8 @@ module tb_sched;
       // A held bank stays as its owner left it
       if (ci.ap && other_hit) fail($sformatf("auto-precharge on bank %0d with other hits", b));
       if (ci.ap && held_bank(b)) fail($sformatf("auto-precharge on held bank %0d", b));
-      if (!ci.ap && !other_hit && ap_legal && !held_bank(b)) begin
+      if (ci.ap && scrub_owned(b)) fail($sformatf("auto-precharge on bank %0d that a scrub read owns", b));
+      if (!ci.ap && !other_hit && ap_legal && !held_bank(b) && !scrub_owned(b)) begin
         fail($sformatf("auto-precharge missed on bank %0d", b));
       end
       if (ci.ap) begin
@@ -751,6 +780,8 @@ module tb_sched;
   logic rq_starved_nxt;
   logic [QUEUE_CNT_W-1:0] wq_occupancy_nxt;
   logic wq_aged_nxt;
+  logic [NUM_RANKS-1:0] rq_rank_pending_nxt;
+  logic [NUM_RANKS-1:0] wq_rank_pending_nxt;
   logic rd_credit_nxt;
 
   function automatic bit wq_needs_dram(input entry_t e);
@@ -758,12 +789,20 @@ module tb_sched;
   endfunction
 
   // Other queued hits on the row of this cycle's column command
+  // The reads that an ADR drain holds do not count
   function automatic bit col_other_hit();
     int b;
+    bit rq_any;
     b = int'({col_issue.rank, col_issue.bg, col_issue.bank});
+    rq_any = rq_hit_any[b] && !drain;
     if (rd_col_take) return rq_hit_multi[b] || wq_hit_any[b];
-    if (rec_col_take || scrub_col_take) return rq_hit_any[b] || wq_hit_any[b];
-    return wq_hit_multi[b] || rq_hit_any[b];
+    if (rec_col_take || scrub_col_take) return rq_any || wq_hit_any[b];
+    return wq_hit_multi[b] || rq_any;
+  endfunction
+
+  // A row that a scrub read has opened stays open for it
+  function automatic bit scrub_owned(input int b);
+    return u_dut.owned[b] && (u_dut.u_arb.own_src_r[b] == 2'd2) && !scrub_col_take;
   endfunction
 
   // Check that a take issues exactly its candidate
@@ -950,7 +989,8 @@ module tb_sched;
     end
 
     // An urgent entry may precharge past pending hits, but never past an older hit,
-    // or two starved entries of one bank would take turns closing each other's row
+    // or two starved entries of one bank would take turns closing each other's row.
+    // Tests with urgent_pre_any take the rule of the real queues, past any hit.
     for (int s = 0; s < SLOTS; s++) begin
       int b;
       if (rq[s].valid && row_hit(rq[s])) begin
@@ -994,7 +1034,8 @@ module tb_sched;
           best_rd_row = e.born;
           rd_row_nxt.valid = 1'b1;
           rd_row_nxt.cmd = ROW_ACT;
-        end else if (bank_state[b].open && can_pre[b] && (!bank_has_hit[b] || (urgent && e.born < oldest_hit[b]))) begin
+        end else if (bank_state[b].open && can_pre[b] && (!bank_has_hit[b] ||
+                     (urgent && (test.urgent_pre_any || e.born < oldest_hit[b])))) begin
           best_rd_row = e.born;
           rd_row_nxt.valid = 1'b1;
           rd_row_nxt.cmd = ROW_PRE;
@@ -1047,7 +1088,8 @@ module tb_sched;
           best_wq_row = e.born;
           wq_row_nxt.valid = 1'b1;
           wq_row_nxt.cmd = ROW_ACT;
-        end else if (bank_state[b].open && can_pre[b] && (!bank_has_hit[b] || (urgent && e.born < oldest_hit[b]))) begin
+        end else if (bank_state[b].open && can_pre[b] && (!bank_has_hit[b] ||
+                     (urgent && (test.urgent_pre_any || e.born < oldest_hit[b])))) begin
           best_wq_row = e.born;
           wq_row_nxt.valid = 1'b1;
           wq_row_nxt.cmd = ROW_PRE;
@@ -1065,6 +1107,13 @@ module tb_sched;
       rq_hit_multi_nxt[b] = hits_rq[b] > 1;
       wq_hit_any_nxt[b]   = hits_wq[b] > 0;
       wq_hit_multi_nxt[b] = hits_wq[b] > 1;
+    end
+    // Requests held per rank, RMW reads in flight included
+    rq_rank_pending_nxt = '0;
+    wq_rank_pending_nxt = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (rq[s].valid) rq_rank_pending_nxt[rq[s].rank] = 1'b1;
+      if (wq[s].valid) wq_rank_pending_nxt[wq[s].rank] = 1'b1;
     end
     rq_dram_reads_nxt = QUEUE_CNT_W'(rq_count);
     rq_starved_nxt = starved;
@@ -1112,6 +1161,7 @@ module tb_sched;
   int pullins_early;
   int power_downs;
   int adr_run;
+  int pd_kept;
 
   function automatic int job_bank(input job_t j);
     return bank_index(j.rank, j.bg, j.bank);
@@ -1398,6 +1448,12 @@ module tb_sched;
     return 1'b1;
   endfunction
 
+  // A reason to wake a rank: its own work, an ADR or a refresh due
+  function automatic bit wake_wanted(input int r);
+    return host_entries_of_rank(r) != 0 || job_on_rank(rh_job, r) || job_on_rank(rec_job, r) ||
+        job_on_rank(scrub_job, r) || drain || cr[r].debt > 0 || cr[r].refi_left <= 2;
+  endfunction
+
   int pd_entry_bound;
   int pd_wake_bound;
   int sr_bound;
@@ -1483,6 +1539,9 @@ module tb_sched;
         cr[r].pd_wake_run = 0;
       end
       if (row_issue.cmd == ROW_PDE && int'(row_issue.rank) == r) power_downs++;
+
+      // Count cycles in which a rank sleeps while the queues hold other ranks' work
+      if (cr[r].in_pd && host_entries_of_rank(r) == 0 && !queues_empty) pd_kept++;
     end
 
     // A drained subchannel reaches self-refresh
@@ -1510,6 +1569,8 @@ module tb_sched;
     rq_starved    <= rq_starved_nxt;
     wq_occupancy  <= wq_occupancy_nxt;
     wq_aged       <= wq_aged_nxt;
+    rq_rank_pending <= rq_rank_pending_nxt;
+    wq_rank_pending <= wq_rank_pending_nxt;
     rd_credit_ok  <= rd_credit_nxt;
     rh_row        <= rh_row_nxt;
     rh_act_block  <= rh_act_block_nxt;
@@ -1586,6 +1647,9 @@ module tb_sched;
       start_jobs();
       form_aux_requests();
       pick_candidates();
+      if (cycle == test.watchdog) begin
+        fail($sformatf("watchdog: test still running after %0d cycles", cycle));
+      end
       if (cycle % PROGRESS_EVERY == 0) begin
         $display("  cycle %0d: %0d of %0d requests done, debt %0d/%0d, %0d errors", cycle,
                  completed, generated, cr[0].debt, cr[NUM_RANKS-1].debt, errors);
@@ -1672,6 +1736,14 @@ module tb_sched;
     timing.cpded = rand_timing(test.timing_style);
     timing.wl = TIMING_W'(rand_range(4, 12));
     if (test.stream) reference_timing();
+    if (test.rcd_over_ras) begin
+      timing.ras = TIMING_W'(rand_range(2, 8));
+      timing.rcd = TIMING_W'(int'(timing.ras) + rand_range(4, 16));
+    end
+    if (test.rcd_over_ras && test.caps == 1) begin
+      reference_timing();
+      timing.rcd = 8'd12;
+    end
     if (test.act_spacing) begin
       timing.rrd_s = TIMING_W'(rand_range(0, 1));
       timing.rrd_l = TIMING_W'(rand_range(0, 1));
@@ -1708,6 +1780,17 @@ module tb_sched;
     cfg.ref_postpone = POSTPONE_W'(rand_range(0, 4));
     cfg.ref_pullin = POSTPONE_W'(rand_range(0, 4));
     if (test.one_index || test.end_drain) cfg.ref_pullin = '0;
+
+    // Fixed caps: 1 turns the direction often, 2 keeps every request patient
+    if (test.caps == 1) begin
+      cfg.starve_cap    = CAP_W'(20);
+      cfg.write_age_cap = CAP_W'(50);
+    end else if (test.caps == 2) begin
+      cfg.starve_cap    = CAP_W'(60000);
+      cfg.write_age_cap = CAP_W'(60000);
+      cfg.ref_postpone  = POSTPONE_W'(4);
+      timing.refi       = '1;
+    end
     if (test.early_writes) begin
       cfg.ref_postpone = POSTPONE_W'(4);
       cfg.ref_pullin   = POSTPONE_W'(4);
@@ -1754,6 +1837,9 @@ module tb_sched;
     end
     if (!sr_done) fail("ADR drain never reached self-refresh");
     $display("  drain %0d: self-refresh after %0d cycles", index, waited);
+    if (test.drain_bound != 0 && waited > test.drain_bound) begin
+      fail($sformatf("ADR drain took %0d cycles, more than %0d", waited, test.drain_bound));
+    end
     repeat (aux_range(1, SR_HOLD_MAX)) @(posedge clk);
     #1 drain = 1'b0;
     traffic_on = 1'b1;
@@ -1765,9 +1851,9 @@ module tb_sched;
     errors = 0;
     rng_state = test.seed;
     randomize_settings();
-    $display("test %s (seed %0d): samebank %0d, resume %0d, refi %0d, postpone %0d, pullin %0d",
+    $display("test %s (seed %0d): samebank %0d, resume %0d, refi %0d, postpone %0d, pullin %0d, rcd %0d, ras %0d",
              test.name, test.seed, test.samebank, test.resume, timing.refi, cfg.ref_postpone,
-             cfg.ref_pullin);
+             cfg.ref_pullin, timing.rcd, timing.ras);
     for (int s = 0; s < SLOTS; s++) begin
       rq[s].valid = 1'b0;
       wq[s].valid = 1'b0;
@@ -1794,6 +1880,8 @@ module tb_sched;
     rq_starved_nxt = 1'b0;
     wq_occupancy_nxt = '0;
     wq_aged_nxt = 1'b0;
+    rq_rank_pending_nxt = '0;
+    wq_rank_pending_nxt = '0;
     rd_credit_nxt = 1'b1;
     enable = 1'b0;
     phy_init_done = 1'b0;
@@ -1823,6 +1911,7 @@ module tb_sched;
     pullins_early = 0;
     power_downs = 0;
     adr_run = 0;
+    pd_kept = 0;
     drain = 1'b0;
     rh_ready = 1'b0;
 
@@ -1859,7 +1948,7 @@ module tb_sched;
       waited++;
       queued = int'(rh_job.active) + int'(rec_job.active) + int'(scrub_job.active);
       for (int s = 0; s < SLOTS; s++) queued += int'(rq[s].valid) + int'(wq[s].valid);
-    end while (queued != 0 && waited < DRAIN_LIMIT);
+    end while (queued != 0 && waited < DRAIN_LIMIT && cycle < test.watchdog);
     if (queued != 0) begin
       fail($sformatf("%0d requests never issued", queued));
       for (int s = 0; s < SLOTS; s++) begin
@@ -1922,6 +2011,12 @@ module tb_sched;
       end
     end
     if (test.pd_idle != 0 && power_downs == 0) fail("no rank ever entered power-down");
+    if (test.rank0_only) begin
+      $display("  %0d cycles of a rank in power-down beside queued work of another rank", pd_kept);
+      if (pd_kept < test.traffic_cycles / 10) begin
+        fail($sformatf("only %0d cycles of power-down beside rank-0 traffic", pd_kept));
+      end
+    end
     $display("  %0d requester jobs, %0d pull-in REFs (%0d in the first %0d cycles), %0d PDEs",
              jobs_done, pullins, pullins_early, PULLIN_WATCH, power_downs);
     active = 1'b0;
@@ -1959,6 +2054,13 @@ module tb_sched;
     t.split_ranks = 1'b0;
     t.act_spacing = 1'b0;
     t.rh_wait = 3;
+    t.one_bank = 1'b0;
+    t.urgent_pre_any = 1'b0;
+    t.rcd_over_ras = 1'b0;
+    t.watchdog = 64'd2000000;
+    t.drain_bound = 0;
+    t.caps = 0;
+    t.rank0_only = 1'b0;
     return t;
   endfunction
 
@@ -1972,6 +2074,7 @@ module tb_sched;
 
   // Test list
   test_t tests[NUM_TESTS];
+  string only_test;
 
   initial begin
     passed = 0;
@@ -2056,8 +2159,45 @@ module tb_sched;
     tests[21] = make_test("act_spacing", 32'h0aac_0001, 1, 1'b0, 1'b0, 1'b0, 80, 80, 10, 20000);
     tests[21].act_spacing = 1'b1;
     tests[21].aux_rate = 20;
+    // Reads, partial writes and urgent RMW reads of one bank with tRCD above
+    // tRAS, where two urgent requests could close each other's row
+    tests[22] = make_test("rcd_over_ras_one_bank", 32'h0ecd_0001, 0, 1'b0, 1'b0, 1'b0, 50, 40, 70,
+                          20000);
+    tests[22].one_bank = 1'b1;
+    tests[22].urgent_pre_any = 1'b1;
+    tests[22].rcd_over_ras = 1'b1;
+    tests[22].watchdog = 64'd400000;
+
+    // A starved read and an aged write to one bank turn the direction every
+    // cycle, with the reference timings and tRCD one above tRAS
+    tests[23] = make_test("rcd_over_ras_turns", 32'h0ecd_0002, 0, 1'b0, 1'b0, 1'b0, 50, 40, 0,
+                          20000);
+    tests[23].one_bank = 1'b1;
+    tests[23].urgent_pre_any = 1'b1;
+    tests[23].rcd_over_ras = 1'b1;
+    tests[23].caps = 1;
+    tests[23].watchdog = 64'd400000;
+
+    // ADR drains of one bank with reads held on its open row, and caps that
+    // never let a write precharge past them
+    tests[24] = make_test("drain_behind_read_hit", 32'h0ad2_0003, 0, 1'b0, 1'b0, 1'b0, 60, 40, 20,
+                          20000);
+    tests[24].one_bank = 1'b1;
+    tests[24].drains = 6;
+    tests[24].caps = 2;
+    tests[24].drain_bound = 20000;
+
+    // Requests to rank 0 only leave rank 1 in power-down
+    tests[25] = make_test("power_down_rank0_only", 32'h0bd0_0003, 0, 1'b0, 1'b0, 1'b0, 30, 20, 20,
+                          30000);
+    tests[25].rank0_only = 1'b1;
+    tests[25].pd_idle = 16;
+    tests[25].gaps = 1'b1;
+    // Run one test alone when +test=NAME is given
+    if (!$value$plusargs("test=%s", only_test)) only_test = "";
     for (int k = 0; k < NUM_TESTS; k++) begin
       test = tests[k];
+      if (only_test != "" && only_test != test.name) continue;
       run_test();
     end
     $display("%0d passed, %0d failed", passed, failed);
