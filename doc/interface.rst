@@ -783,17 +783,37 @@ Waiting reads
 ~~~~~~~~~~~~~
 
 A read that waits for an isolation keeps its read-queue or write-queue entry
-and its tag. When any isolation of its subchannel ends, every waiting read of
-that subchannel becomes a new first read and is issued again. If the line of
-the ending isolation is its own line, the read is marked verified, and a
-corrected verdict of a verified read is released. Reads to the line blocked
-by the next isolation wait for that block as any other access does.
+and its tag. It is issued again as a new first read when one of these events
+happens in its subchannel:
+
+* The isolation of its own line ends. The read is then marked verified, and a
+  corrected verdict of a verified read is released.
+* An isolation sets a device mark in its rank. The read that follows is
+  erasure-decoded.
+* Any isolation ends, when the read's isolation request was refused, or when
+  the read sent no request because it waits after an uncorrectable pair.
+
+Other isolation ends leave the read waiting. Reads to the line blocked by the
+next isolation wait for that block as any other access does.
 
 The isolation queue of a subchannel holds four requests. A request for a line
 that is already queued, or whose isolation runs, is merged with it. A request
-that finds the queue full is not queued, and its read still waits. An
-isolation then runs, so the read is issued again when it ends and asks again.
-Nothing is dropped and no read waits for an isolation that never comes.
+that finds the queue full is refused, and so is a request that finds the
+request register of its queue still holding an earlier request. A refused read
+still waits. Because a refusal means that isolations are queued, the next
+isolation end comes, and the read is issued again and asks again. Nothing is
+dropped and no read waits for an isolation that never comes.
+
+You can check the cost of a flipped bit against these bounds. A host read of a
+line with a transient single-bit flip, in a rank that stays without a mark, is
+read from DRAM twice by the read queue while no other isolation of its
+subchannel runs or is queued: the first read, whose corrected verdict requests
+the isolation, and the read after the isolation, which is clean and verified.
+The isolation adds its step 2 read and its two raw pattern reads. ``CE_COUNT``
+grows by exactly 2, for the first read and for the step 2 read. Other
+isolations in the subchannel change nothing while the request is queued or
+merged. Each isolation end that the read sees while its request stands
+refused adds at most one read and 1 to ``CE_COUNT``.
 
 Isolation
 ~~~~~~~~~
@@ -891,10 +911,13 @@ uncorrectable twice, request an isolation. The isolation writes the line
 back corrected (log record scrub correction) or stores it poisoned (log
 record scrub poison). The scrubber itself never writes, so host bytes are
 never overwritten by scrub data. In a marked rank a corrected scrub read is
-only logged. A scrub read that is waiting for a retry or whose isolation
-request was refused is dropped, and the line is visited again on the next
-pass. A scrub read to a line under isolation waits for the block. Scrub reads
-stop during an ADR drain and while ``CTRL.ENABLE`` is 0.
+only logged. A scrub read whose isolation request is queued or merged ends
+there, and the isolation takes care of the line. A scrub read whose request is
+refused waits as a refused host read does: it reads its line again when any
+isolation of the subchannel ends or an isolation sets a mark in its rank, and
+ends without another read when the isolation of its own line ends. A scrub
+read to a line under isolation waits for the block. Scrub reads stop during an
+ADR drain and while ``CTRL.ENABLE`` is 0.
 
 The reads of all ranks start together as a round. A round starts when
 ``SCRUB_INTERVAL`` cycles have passed since the previous round started and
@@ -902,7 +925,9 @@ every read of that round has ended, so slow reads delay the next round
 rather than overlap it. The first round starts ``SCRUB_INTERVAL`` cycles
 after ``CTRL.ENABLE`` is set. The count starts again when ``CTRL.ENABLE`` is
 cleared and holds during an ADR drain. A scrub read that has not been issued
-when scrubbing stops is forgotten, and its line is read in the next round. A
+when scrubbing stops, or that waits after a refused request, is forgotten,
+and its line is read in the next round. A retry that has not been issued when
+scrubbing stops is dropped, and its line is visited again on the next pass. A
 scrub read whose bank is open on another row for host requests waits until
 it has waited more than ``STARVE_CAP`` cycles, and then precharges the bank.
 

@@ -106,6 +106,18 @@ Forward
 RAM read-port priority in ``qz_wq``
   WR read-out, then the merge pipeline, then forwards.
 
+Pending requests per rank
+  Each queue counts its valid entries per rank and drives ``rank_pending``
+  (one bit per rank) to the scheduler for power-down. The count of a rank goes
+  up when an entry of that rank is inserted and down when one is freed, with
+  the rank taken from the inserted line and from the freed entry, so no entry
+  is searched. The bit is a register, loaded with whether the next count is
+  nonzero. A read-queue entry counts from its insert to the cycle in which its
+  line goes to the front end, waiting and forwarded reads included. A
+  write-queue entry counts from its allocation to its retirement, so an issued
+  WR keeps its rank pending until its forwards and its discarded RMW data are
+  done.
+
 Scheduler and queues
 --------------------
 
@@ -357,27 +369,64 @@ Waiting reads in the queues
 ---------------------------
 
 A read-queue entry and the RMW state of a write-queue entry gain a waiting
-state and a verified bit. A decoded line whose verdict asks for an isolation
-sends the request through the queue's request register, if that is free, and
-puts the entry into the waiting state in the same cycle. ``iso_done`` turns
-every waiting entry of the queue back into a first read and sets the verified
-bit of each whose line equals the broadcast line. ``blk`` removes entries of
-the blocked line from the column picks one cycle after it appears, and the
+state, a refused bit and a verified bit. A decoded line whose verdict asks for
+an isolation sends the request through the queue's request register, if that
+is free, and puts the entry into the waiting state in the same cycle. The
+register keeps the index of the entry that loaded it. The refused bit of an
+entry is set when the entry starts to wait and the register is busy, when the
+recovery engine raises ``iso_req_refused`` with its ready while the register
+holds the entry's request, and when a read-queue entry waits after an
+uncorrectable pair, which sends no request. ``blk`` removes entries of the
+blocked line from the column picks one cycle after it appears, and the
 scheduler refuses a host column request on the blocked line in the first
-cycle, so the block is exact. A read-queue entry counts its waits for the
-rule that a third uncorrectable pair returns poison.
+cycle, so the block is exact. A read-queue entry counts its waits for the rule
+that a third uncorrectable pair returns poison.
+
+A waiting entry becomes a first read again in the cycle after one of these:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Entries released
+     - Verified bit
+   * - ``iso_done`` names a line
+     - waiting entries of that line
+     - set
+   * - ``mark_set`` names a rank
+     - waiting entries of that rank
+     - unchanged
+   * - ``iso_done`` of any line
+     - waiting entries with the refused bit set, and the entry whose request
+       is refused in this cycle
+     - set on a line match
+   * - ``iso_busy`` low and the request register empty
+     - every waiting entry
+     - unchanged
+
+The last row is a safeguard that never releases an entry while every refusal
+is reported, because the end of an accepted request's isolation comes before
+``iso_busy`` falls. It keeps an entry from waiting forever if a request is
+lost, as happens while ``iso_req_refused`` is held low.
 
 Only the waiting entries take the verified bit, so it always means that an
 isolation of the line ended after the read was issued. An entry that decides
-to wait in the cycle of an ``iso_done`` broadcast would miss it, so it is
-read again at once instead, with its verified bit set on a line match. Its
-request is still sent. A request that finds the register busy is refused and
-the entry waits all the same, because the busy request leads to an isolation
-whose end reads the entry again. The read queue chooses between poison and
-waiting for an uncorrectable pair with ``iso_busy`` of the cycle in which the
-second line returns. Waiting read-queue entries are not DRAM-bound, so they
-count neither for the direction nor for starvation, but they keep the queue
-from being empty.
+to wait in a cycle in which one of the first three events would release it
+would miss the event, so it is read again at once instead, with its verified bit set on a
+line match. Its request is still sent. An ``iso_done`` of another line in that
+cycle does not release an entry whose request goes to the register, because
+its own isolation is still to come. A request that is still in the register
+when the isolation of its line ends leaves its entry released by the line
+match, and when the request is taken later it only adds an isolation of the
+line. The recovery engine merges no request into a running isolation in its
+release cycle, so a merged request always sees the end of the isolation it
+joined. The register's index can name a slot whose entry has been released and
+reused since. Such an entry started to wait while the register was busy, so
+its refused bit is already set, and a late refusal changes nothing. The read
+queue chooses between poison and waiting for an uncorrectable pair with
+``iso_busy`` of the cycle in which the second line returns. Waiting read-queue
+entries are not DRAM-bound, so they count neither for the direction nor for
+starvation, but they keep the queue from being empty.
 
 The write queue judges an RMW line when it returns, against the entry's
 strobes at the start of that cycle. A retry or a wait clears the outstanding
@@ -411,16 +460,25 @@ requests isolations as the specification says. A new interval does not start
 before the previous reads have ended, so at most one read per rank is
 outstanding.
 
-Each rank is idle, wants a read, or has one out. A round sets every rank to
-want a read. The requests are formed again each cycle from the bank table and
-registered, the lowest rank first on each port, and a port rests for one
-cycle after its take. A PRE waits for the queues' hits (``bank_has_hit``)
-until the rank has wanted its read for more than ``STARVE_CAP`` cycles. The
-column request is dropped in the cycle of a matching ``blk``, and both
-requests are dropped in every cycle of drain mode or a disable. A returned
-line is matched to its rank by ``dec_line.rank``. The isolation request
-register is loaded only when free, and a scrub request that finds it busy is
-refused. ``o_pass`` is a one-cycle pulse after the wrap of the last rank.
+Each rank is idle, wants a read, has one out, or waits after an isolation
+request. A round sets every rank to want a read. The requests are formed again
+each cycle from the bank table and registered, the lowest rank first on each
+port, and a port rests for one cycle after its take. A PRE waits for the
+queues' hits (``bank_has_hit``) until the rank has wanted its read for more
+than ``STARVE_CAP`` cycles. The column request is dropped in the cycle of a
+matching ``blk``, and both requests are dropped in every cycle of drain mode
+or a disable. A returned line is matched to its rank by ``dec_line.rank``.
+``o_pass`` is a one-cycle pulse after the wrap of the last rank.
+
+A rank whose line asks for an isolation loads the request register if it is
+free and waits. The register keeps the rank that loaded it. When the recovery
+engine takes the request without ``iso_req_refused``, the rank goes on to its
+next line. A rank that found the register busy, or whose request is refused,
+sets its refused bit and keeps waiting. A waiting rank wants its line again
+after an ``iso_done`` while its refused bit is set, or after a ``mark_set`` of
+its rank, and goes on to its next line after an ``iso_done`` of its own line.
+A refused rank goes idle at the same line when scrubbing stops. A waiting rank
+keeps the round open, so the next round starts only after its wait.
 
 Row-hammer tracker
 ------------------
