@@ -15,6 +15,9 @@ rtl/qz_fe.sv
 rtl/qz_age_matrix.sv
 rtl/qz_bank_hits.sv
 rtl/qz_row_hit.sv
+rtl/qz_blk_hit.sv
+rtl/qz_queue_cand.sv
+rtl/qz_iso_req_reg.sv
 rtl/qz_wq_merge.sv
 rtl/qz_wq_pick.sv
 rtl/qz_wq.sv

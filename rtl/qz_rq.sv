@@ -116,7 +116,6 @@ module qz_rq
   logic       [      DEPTH-1:0]            verified_r;
   logic       [      DEPTH-1:0]            verified_nxt;
   logic       [      DEPTH-1:0]            blk_hit_r;
-  logic       [      DEPTH-1:0]            blk_hit_nxt;
   logic       [      DEPTH-1:0]            done_hit;
   logic       [    WAITS_W-1:0]            waits_r         [DEPTH];
   logic       [    WAITS_W-1:0]            waits_nxt       [DEPTH];
@@ -140,17 +139,18 @@ module qz_rq
   // Picks and candidates
   logic       [      PICKS-1:0][DEPTH-1:0] pick_req;
   logic       [      PICKS-1:0][DEPTH-1:0] pick_grant;
-  tag_t                                    col_pick;
-  tag_t                                    row_pick;
   tag_t                                    fwd_pick;
-  col_cand_t                               col_cand_r;
-  col_cand_t                               col_cand_nxt;
-  row_cand_t                               row_cand_r;
-  row_cand_t                               row_cand_nxt;
+  logic                                    col_valid;
+  tag_t                                    col_idx;
+  dram_addr_t                              col_addr;
+  logic                                    col_urgent;
   logic       [      DEPTH-1:0]            col_sel_r;
-  logic       [      DEPTH-1:0]            col_sel_nxt;
+  logic                                    row_valid;
+  tag_t                                    row_idx;
+  dram_addr_t                              row_addr;
+  logic                                    row_urgent;
+  logic                                    row_pre;
   logic       [      DEPTH-1:0]            row_sel_r;
-  logic       [      DEPTH-1:0]            row_sel_nxt;
 
   // Forward requests and their skid buffer
   logic                                    req_valid_r;
@@ -185,9 +185,8 @@ module qz_rq
   rd_ret_t                                 ret_r;
 
   // Isolation requests
-  logic                                    iso_req_valid_r;
-  iso_req_t                                iso_req_r;
   logic                                    iso_req_free;
+  iso_req_t                                iso_line;
   logic                                    iso_load;
 
   // Status
@@ -214,24 +213,18 @@ module qz_rq
     end
   end
 
-  // Mark entries of the blocked line a cycle after the block appears; the
-  // scheduler refuses their RD exactly in the first cycle
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      blk_hit_nxt[e] = i_blk.valid && addr_r[e] == i_blk.addr;
-    end
-    if (insert) begin
-      blk_hit_nxt[insert_tag] = i_blk.valid && i_rd_line.addr == i_blk.addr;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      blk_hit_r <= '0;
-    end else begin
-      blk_hit_r <= blk_hit_nxt;
-    end
-  end
+  qz_blk_hit #(
+      .ENTRIES(DEPTH)
+  ) u_blk_hit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_entry_addr (addr_r),
+      .i_alloc_valid(insert),
+      .i_alloc_idx  (insert_tag),
+      .i_alloc_addr (i_rd_line.addr),
+      .i_blk        (i_blk),
+      .o_blk_hit    (blk_hit_r)
+  );
 
   qz_row_hit #(
       .ENTRIES(DEPTH)
@@ -273,81 +266,71 @@ module qz_rq
       .o_grant      (pick_grant)
   );
 
-  assign col_pick = encode(pick_grant[PICK_COL]);
-  assign row_pick = encode(pick_grant[PICK_ROW]);
   assign fwd_pick = encode(pick_grant[PICK_FWD]);
 
-  // Register the DRAM picks. The pick after a column command often finds
-  // nothing, because that command still blocks every bank in the cycle of the
-  // pick; an untaken candidate is then kept, so it can go a cycle later.
-  always_comb begin
-    col_cand_nxt = '0;
-    row_cand_nxt = '0;
-    col_sel_nxt  = '0;
-    row_sel_nxt  = '0;
-    if (o_rd_col_cand.valid && !i_rd_col_take) begin
-      col_cand_nxt = col_cand_r;
-      col_sel_nxt  = col_sel_r;
-    end
-    if (o_rd_row_cand.valid && !i_rd_row_take) begin
-      row_cand_nxt = row_cand_r;
-      row_sel_nxt  = row_sel_r;
-    end
-    if (|pick_grant[PICK_COL]) begin
-      col_cand_nxt.valid = 1'b1;
-      col_cand_nxt.idx   = col_pick;
-      col_cand_nxt.addr  = addr_r[col_pick];
-      col_sel_nxt        = pick_grant[PICK_COL];
-    end
-    if (|pick_grant[PICK_ROW]) begin
-      row_cand_nxt.valid = 1'b1;
-      row_cand_nxt.cmd   = bank_open[row_pick] ? ROW_PRE : ROW_ACT;
-      row_cand_nxt.idx   = row_pick;
-      row_cand_nxt.addr  = addr_r[row_pick];
-      row_sel_nxt        = pick_grant[PICK_ROW];
-    end
-  end
+  // Register the DRAM picks and check them again in the next cycle
+  qz_queue_cand #(
+      .ENTRIES(DEPTH),
+      .ROW    (1'b0)
+  ) u_col_cand (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_grant       (pick_grant[PICK_COL]),
+      .i_entry_addr  (addr_r),
+      .i_entry_open  (bank_open),
+      .i_entry_live  (pending_r),
+      .i_ready       (pending_r & row_hit & ~blk_hit_r),
+      .i_urgent      (urgent),
+      .i_row_hit     (row_hit),
+      .i_enable      (!i_drain),
+      .i_bank_state  (i_bank_state),
+      .i_take        (i_rd_col_take),
+      .o_valid       (col_valid),
+      .o_idx         (col_idx),
+      .o_addr        (col_addr),
+      .o_urgent      (col_urgent),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_open_at_pick(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_sel         (col_sel_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      col_cand_r <= '0;
-      row_cand_r <= '0;
-      col_sel_r  <= '0;
-      row_sel_r  <= '0;
-    end else begin
-      col_cand_r <= col_cand_nxt;
-      row_cand_r <= row_cand_nxt;
-      col_sel_r  <= col_sel_nxt;
-      row_sel_r  <= row_sel_nxt;
-    end
-  end
-
-  // Withdraw a candidate that a row command has overtaken, and give its urgency now
-  // The bank state is looked up with the address held in the candidate, which
-  // is the entry's own address while the entry is pending. This keeps the
-  // per-entry bank lookups off the path into the scheduler. The entry flags
-  // are read through a one-hot copy of the index, which fans out far less
-  // than the binary index.
-  logic col_cand_open;
-  logic row_cand_open;
-
-  assign col_cand_open = i_bank_state[{
-    col_cand_r.addr.rank, col_cand_r.addr.bg, col_cand_r.addr.bank
-  }].open;
-  assign row_cand_open = i_bank_state[{
-    row_cand_r.addr.rank, row_cand_r.addr.bg, row_cand_r.addr.bank
-  }].open;
+  qz_queue_cand #(
+      .ENTRIES(DEPTH),
+      .ROW    (1'b1)
+  ) u_row_cand (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_grant       (pick_grant[PICK_ROW]),
+      .i_entry_addr  (addr_r),
+      .i_entry_open  (bank_open),
+      .i_entry_live  (pending_r),
+      .i_ready       (pending_r),
+      .i_urgent      (urgent),
+      .i_row_hit     (row_hit),
+      .i_enable      (!i_drain),
+      .i_bank_state  (i_bank_state),
+      .i_take        (i_rd_row_take),
+      .o_valid       (row_valid),
+      .o_idx         (row_idx),
+      .o_addr        (row_addr),
+      .o_urgent      (row_urgent),
+      .o_open_at_pick(row_pre),
+      .o_sel         (row_sel_r)
+  );
 
   always_comb begin
-    o_rd_col_cand = col_cand_r;
-    o_rd_col_cand.valid = |(col_sel_r & pending_r & row_hit & ~blk_hit_r) && col_cand_open
-        && !i_drain;
-    o_rd_col_cand.urgent = |(col_sel_r & urgent);
-    o_rd_row_cand = row_cand_r;
-    o_rd_row_cand.valid = |(row_sel_r & pending_r) && !i_drain
-        && !(|(row_sel_r & row_hit) && row_cand_open)
-        && (row_cand_r.cmd == ROW_PRE) == row_cand_open;
-    o_rd_row_cand.urgent = |(row_sel_r & urgent);
+    o_rd_col_cand        = '0;
+    o_rd_col_cand.valid  = col_valid;
+    o_rd_col_cand.idx    = col_idx;
+    o_rd_col_cand.addr   = col_addr;
+    o_rd_col_cand.urgent = col_urgent;
+    o_rd_row_cand        = '0;
+    o_rd_row_cand.valid  = row_valid;
+    o_rd_row_cand.cmd    = row_pre ? ROW_PRE : ROW_ACT;
+    o_rd_row_cand.idx    = row_idx;
+    o_rd_row_cand.addr   = row_addr;
+    o_rd_row_cand.urgent = row_urgent;
   end
 
   // Treat a forwarded line that holds the poison signature as poison, as the
@@ -419,28 +402,22 @@ module qz_rq
   // entry is read again at once
   assign dec_again = dec_wait && i_iso_done.valid;
 
-  // Load the request register only when it is free; a refused read still waits
-  assign iso_req_free = !iso_req_valid_r || i_iso_req_ready;
+  // Load the request register only when it is free; a refused read still
+  // waits. A free register may take any host line's address, valid or not.
   assign iso_load = dec_ask && iso_req_free;
+  assign iso_line = '{addr: addr_r[dec_tag], src: ISO_SRC_HOST};
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      iso_req_valid_r <= 1'b0;
-    end else if (iso_req_free) begin
-      iso_req_valid_r <= iso_load;
-    end
-  end
-
-  // A free register may take any host line's address, valid or not
-  always_ff @(posedge i_clk) begin
-    if (iso_req_free && dec_host) begin
-      iso_req_r.addr <= addr_r[dec_tag];
-      iso_req_r.src  <= ISO_SRC_HOST;
-    end
-  end
-
-  assign o_iso_req_valid = iso_req_valid_r;
-  assign o_iso_req       = iso_req_r;
+  qz_iso_req_reg u_iso_req (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_load   (iso_load),
+      .i_capture(dec_host),
+      .i_req    (iso_line),
+      .o_free   (iso_req_free),
+      .o_valid  (o_iso_req_valid),
+      .i_ready  (i_iso_req_ready),
+      .o_req    (o_iso_req)
+  );
 
   // Return the rest, with poison when still bad
 
@@ -651,12 +628,6 @@ module qz_rq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_row_take |-> o_rd_row_cand.valid)
   else $error("row take without a candidate");
 
-  a_sel_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      col_sel_r == (col_cand_r.valid ? DEPTH'(1) << col_cand_r.idx : '0)
-          && row_sel_r == (row_cand_r.valid ? DEPTH'(1) << row_cand_r.idx : '0))
-  else $error("one-hot copy of a candidate index differs from the index");
-
   // Skid buffer
   a_skid_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwd_ret_valid |-> !skid_full)
@@ -694,16 +665,6 @@ module qz_rq
   ))
   else $error("DRAM-bound count differs from the pending entries");
 
-  a_col_cand_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      col_cand_r.valid && pending_r[col_cand_r.idx] |-> col_cand_r.addr == addr_r[col_cand_r.idx])
-  else $error("column candidate address differs from its entry");
-
-  a_row_cand_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_cand_r.valid && pending_r[row_cand_r.idx] |-> row_cand_r.addr == addr_r[row_cand_r.idx])
-  else $error("row candidate address differs from its entry");
-
   a_pending_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & ~valid_r) == '0)
   else $error("pending flag on a free entry");
@@ -733,13 +694,6 @@ module qz_rq
       dec_deliver && i_dec_line.verdict == VERDICT_CORRECTED |-> i_dec_line.erasure
           || i_dec_line.known_bit || verified_r[dec_tag])
   else $error("provisional correction released");
-
-  a_iso_req_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_iso_req_valid && !i_iso_req_ready |=> o_iso_req_valid && $stable(
-      o_iso_req
-  ))
-  else $error("isolation request changed before it was taken");
 
   a_blk_no_rd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

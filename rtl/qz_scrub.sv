@@ -100,9 +100,8 @@ module qz_scrub
   rank_t                              dec_rank;
   logic                               dec_ask;
   logic                               dec_retry;
-  logic                               iso_req_valid_r;
-  iso_req_t                           iso_req_r;
   logic                               iso_req_free;
+  iso_req_t                           iso_line;
   logic                               iso_load;
   logic                               pass_r;
 
@@ -169,26 +168,20 @@ module qz_scrub
       : i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure && !i_dec_line.known_bit);
 
   // Load the request register only when it is free; a refused line is dropped
-  assign iso_req_free = !iso_req_valid_r || i_iso_req_ready;
   assign iso_load = dec_ask && iso_req_free;
+  assign iso_line = '{addr: line_addr(RANK_W'(dec_rank), pos_r[dec_rank]), src: ISO_SRC_SCRUB};
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      iso_req_valid_r <= 1'b0;
-    end else if (iso_req_free) begin
-      iso_req_valid_r <= iso_load;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (iso_load) begin
-      iso_req_r.addr <= line_addr(RANK_W'(dec_rank), pos_r[dec_rank]);
-      iso_req_r.src  <= ISO_SRC_SCRUB;
-    end
-  end
-
-  assign o_iso_req_valid = iso_req_valid_r;
-  assign o_iso_req       = iso_req_r;
+  qz_iso_req_reg u_iso_req (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_load   (iso_load),
+      .i_capture(iso_load),
+      .i_req    (iso_line),
+      .o_free   (iso_req_free),
+      .o_valid  (o_iso_req_valid),
+      .i_ready  (i_iso_req_ready),
+      .o_req    (o_iso_req)
+  );
 
   // Next position of each rank, wrapping below the capacity
   always_comb begin
@@ -346,13 +339,6 @@ module qz_scrub
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       stopped |-> !o_scrub_col.valid && !o_scrub_row.valid)
   else $error("scrub request while scrubbing is stopped");
-
-  a_iso_req_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_iso_req_valid && !i_iso_req_ready |=> o_iso_req_valid && $stable(
-      o_iso_req
-  ))
-  else $error("isolation request changed before it was taken");
 
   a_below_capacity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -122,7 +122,6 @@ module qz_wq
   logic       [      DEPTH-1:0] verified_r;
   logic       [      DEPTH-1:0] verified_nxt;
   logic       [      DEPTH-1:0] blk_hit_r;
-  logic       [      DEPTH-1:0] blk_hit_nxt;
   logic       [      DEPTH-1:0] done_hit;
   logic       [      DEPTH-1:0] poison_r;
   logic       [      DEPTH-1:0] poison_nxt;
@@ -135,7 +134,6 @@ module qz_wq
   line_strb_t                   strb_nxt        [DEPTH];
 
   // Per-entry conditions
-  logic       [      DEPTH-1:0] full;
   logic       [      DEPTH-1:0] full_r;
   logic       [      DEPTH-1:0] full_nxt;
   logic       [      DEPTH-1:0] merge_full;
@@ -180,9 +178,8 @@ module qz_wq
   logic                         dec_retry;
   logic                         dec_wait;
   logic                         dec_again;
-  logic                         iso_req_valid_r;
-  iso_req_t                     iso_req_r;
   logic                         iso_req_free;
+  iso_req_t                     iso_line;
   logic                         iso_load;
 
   // RMW fills
@@ -216,7 +213,7 @@ module qz_wq
   logic                         aged_r;
 
   // Candidates
-  logic                         wr_cand_valid;
+  logic       [      DEPTH-1:0] wr_cand_sel;
   slot_t                        wr_cand_idx;
   slot_t                        rmw_cand_idx;
   logic       [      DEPTH-1:0] hit_pending;
@@ -225,8 +222,7 @@ module qz_wq
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       bank[e] = {addr_r[e].rank, addr_r[e].bg, addr_r[e].bank};
-      full[e] = full_r[e];
-      complete[e] = full[e] || filled_r[e];
+      complete[e] = full_r[e] || filled_r[e];
       needs_rmw[e] = valid_r[e] && !issued_r[e] && !complete[e] && !rmw_out_r[e] && !rmw_wait_r[e];
       aged[e] = wait_r[e] > i_sched_cfg.write_age_cap;
       fwd_pend[e] = fwd_cnt_r[e] != '0;
@@ -237,24 +233,18 @@ module qz_wq
     end
   end
 
-  // Mark entries of the blocked line a cycle after the block appears; the
-  // scheduler refuses their column commands exactly in the first cycle
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      blk_hit_nxt[e] = i_blk.valid && addr_r[e] == i_blk.addr;
-    end
-    if (wr_alloc) begin
-      blk_hit_nxt[free_slot] = i_blk.valid && i_wr_line.addr == i_blk.addr;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      blk_hit_r <= '0;
-    end else begin
-      blk_hit_r <= blk_hit_nxt;
-    end
-  end
+  qz_blk_hit #(
+      .ENTRIES(DEPTH)
+  ) u_blk_hit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_entry_addr (addr_r),
+      .i_alloc_valid(wr_alloc),
+      .i_alloc_idx  (free_slot),
+      .i_alloc_addr (i_wr_line.addr),
+      .i_blk        (i_blk),
+      .o_blk_hit    (blk_hit_r)
+  );
 
   // Find the line's unissued entry
   always_comb begin
@@ -274,7 +264,7 @@ module qz_wq
   assign wr_merge_ok = wr_open_any && !wr_open_taken;
 
   // Accept a merge into a full queue only when no WR of that entry can issue now
-  assign room = has_free || (wr_open_any && !(wr_cand_valid && wr_cand_idx == wr_open_slot));
+  assign room = has_free || (wr_open_any && !(|(wr_cand_sel & wr_open_match)));
 
   // The decoder cannot wait, so pending fills go ahead of host writes
   assign o_wr_ready = i_rst_n && pipe_ready && !fill_valid && room;
@@ -306,8 +296,8 @@ module qz_wq
   assign dec_uncorr = i_dec_line.verdict == VERDICT_UNCORR;
   assign dec_provisional = i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure
       && !i_dec_line.known_bit;
-  assign dec_retry = dec_rmw && !full[dec_slot] && dec_uncorr && !rmw_retry_r[dec_slot];
-  assign dec_wait = dec_rmw && !full[dec_slot] && !verified_r[dec_slot]
+  assign dec_retry = dec_rmw && !full_r[dec_slot] && dec_uncorr && !rmw_retry_r[dec_slot];
+  assign dec_wait = dec_rmw && !full_r[dec_slot] && !verified_r[dec_slot]
       && (dec_provisional || (dec_uncorr && rmw_retry_r[dec_slot]));
   assign fill_push = dec_rmw && !dec_retry && !dec_wait;
 
@@ -316,26 +306,20 @@ module qz_wq
   assign dec_again = dec_wait && i_iso_done.valid;
 
   // Load the request register only when it is free; a refused entry still waits
-  assign iso_req_free = !iso_req_valid_r || i_iso_req_ready;
   assign iso_load = dec_wait && iso_req_free;
+  assign iso_line = '{addr: addr_r[dec_slot], src: ISO_SRC_RMW};
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      iso_req_valid_r <= 1'b0;
-    end else if (iso_req_free) begin
-      iso_req_valid_r <= iso_load;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (iso_load) begin
-      iso_req_r.addr <= addr_r[dec_slot];
-      iso_req_r.src  <= ISO_SRC_RMW;
-    end
-  end
-
-  assign o_iso_req_valid = iso_req_valid_r;
-  assign o_iso_req       = iso_req_r;
+  qz_iso_req_reg u_iso_req (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_load   (iso_load),
+      .i_capture(iso_load),
+      .i_req    (iso_line),
+      .o_free   (iso_req_free),
+      .o_valid  (o_iso_req_valid),
+      .i_ready  (i_iso_req_ready),
+      .o_req    (o_iso_req)
+  );
 
   // Queue fills; a stored-poisoned line or a verified uncorrectable one fills poisoned
   qz_fe_fifo #(
@@ -358,7 +342,7 @@ module qz_wq
 
   // Drop a fill for an entry that a host write made full
   assign fill_pop = fill_valid && pipe_ready;
-  assign fill_merge = !full[fill_slot];
+  assign fill_merge = !full_r[fill_slot];
 
   // Feed the merge pipeline; a new slot has nothing to read
   always_comb begin
@@ -617,7 +601,7 @@ module qz_wq
       .i_rmw_col_take (i_rmw_col_take),
       .o_wq_row_cand  (o_wq_row_cand),
       .i_wq_row_take  (i_wq_row_take),
-      .o_wr_cand_valid(wr_cand_valid),
+      .o_wr_cand_sel  (wr_cand_sel),
       .o_wr_cand_idx  (wr_cand_idx),
       .o_rmw_cand_idx (rmw_cand_idx)
   );
@@ -755,20 +739,13 @@ module qz_wq
   else $error("WR of an incomplete or issued entry");
 
   // Waiting RMW reads and isolation requests
-  a_iso_req_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_iso_req_valid && !i_iso_req_ready |=> o_iso_req_valid && $stable(
-      o_iso_req
-  ))
-  else $error("isolation request changed before it was taken");
-
   a_wait_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (rmw_wait_r & rmw_out_r) == '0)
   else $error("waiting entry with an RMW read outstanding");
 
   a_no_fill_provisional :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fill_push && i_dec_line.verdict == VERDICT_CORRECTED && !full[dec_slot]
+      fill_push && i_dec_line.verdict == VERDICT_CORRECTED && !full_r[dec_slot]
           |-> i_dec_line.erasure || i_dec_line.known_bit || verified_r[dec_slot])
   else $error("provisional correction filled an entry");
 

@@ -1,0 +1,125 @@
+// Registered command candidate of a queue
+
+module qz_queue_cand
+  import qz_pkg::*;
+#(
+    parameter  int ENTRIES = 64,
+    parameter  bit ROW     = 1'b0,
+    localparam int IDX_W   = $clog2(ENTRIES)
+) (
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic        [     ENTRIES-1:0] i_grant,
+    input  dram_addr_t  [     ENTRIES-1:0] i_entry_addr,
+    input  logic        [     ENTRIES-1:0] i_entry_open,
+    input  logic        [     ENTRIES-1:0] i_entry_live,
+    input  logic        [     ENTRIES-1:0] i_ready,
+    input  logic        [     ENTRIES-1:0] i_urgent,
+    input  logic        [     ENTRIES-1:0] i_row_hit,
+    input  logic                           i_enable,
+    input  bank_state_t [NUM_BANK_IDX-1:0] i_bank_state,
+    input  logic                           i_take,
+    output logic                           o_valid,
+    output logic        [       IDX_W-1:0] o_idx,
+    output dram_addr_t                     o_addr,
+    output logic                           o_urgent,
+    output logic                           o_open_at_pick,
+    output logic        [     ENTRIES-1:0] o_sel
+);
+
+  logic                   held_r;
+  logic                   held_nxt;
+  logic [      IDX_W-1:0] idx_r;
+  logic [      IDX_W-1:0] idx_nxt;
+  dram_addr_t             addr_r;
+  dram_addr_t             addr_nxt;
+  logic                   open_r;
+  logic                   open_nxt;
+  logic [    ENTRIES-1:0] sel_r;
+  logic [    ENTRIES-1:0] sel_nxt;
+  logic [      IDX_W-1:0] pick;
+  logic                   open_now;
+  logic                   hit_now;
+
+  // Index of the one-hot grant
+  always_comb begin
+    pick = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (i_grant[e]) pick |= IDX_W'(e);
+    end
+  end
+
+  // Register the pick. The pick after a column command often finds nothing,
+  // because that command still blocks every bank in the cycle of the pick; an
+  // untaken candidate is then kept, so it can go a cycle later.
+  always_comb begin
+    held_nxt = 1'b0;
+    idx_nxt  = '0;
+    addr_nxt = '0;
+    open_nxt = 1'b0;
+    sel_nxt  = '0;
+    if (o_valid && !i_take) begin
+      held_nxt = held_r;
+      idx_nxt  = idx_r;
+      addr_nxt = addr_r;
+      open_nxt = open_r;
+      sel_nxt  = sel_r;
+    end
+    if (|i_grant) begin
+      held_nxt = 1'b1;
+      idx_nxt  = pick;
+      addr_nxt = i_entry_addr[pick];
+      open_nxt = |(i_grant & i_entry_open);
+      sel_nxt  = i_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+      idx_r  <= '0;
+      addr_r <= '0;
+      open_r <= 1'b0;
+      sel_r  <= '0;
+    end else begin
+      held_r <= held_nxt;
+      idx_r  <= idx_nxt;
+      addr_r <= addr_nxt;
+      open_r <= open_nxt;
+      sel_r  <= sel_nxt;
+    end
+  end
+
+  // Withdraw a candidate whose entry or bank changed since its pick. The bank
+  // state is looked up with the address held in the candidate, which is the
+  // entry's own address while the entry is live; this keeps the per-entry
+  // bank lookups off the path into the scheduler. The entry flags are read
+  // through the one-hot copy of the index, because a binary index fans out to
+  // every entry.
+  assign open_now = i_bank_state[{addr_r.rank, addr_r.bg, addr_r.bank}].open;
+  assign hit_now  = ROW && |(sel_r & i_row_hit) && open_now;
+
+  assign o_valid        = |(sel_r & i_ready) && i_enable && open_now == open_r && !hit_now;
+  assign o_idx          = idx_r;
+  assign o_addr         = addr_r;
+  assign o_urgent       = |(sel_r & i_urgent);
+  assign o_open_at_pick = open_r;
+  assign o_sel          = sel_r;
+
+`ifndef SYNTHESIS
+  a_sel_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sel_r == (held_r ? ENTRIES'(1) << idx_r : '0))
+  else $error("one-hot copy of a candidate index differs from the index");
+
+  a_addr_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      held_r && i_entry_live[idx_r] |-> addr_r == i_entry_addr[idx_r])
+  else $error("candidate address differs from its entry");
+
+  a_valid_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> held_r)
+  else $error("candidate valid without a pick");
+`endif
+
+endmodule
