@@ -108,10 +108,10 @@ RAM read-port priority in ``qz_wq``
 
 Pending requests per rank
   Each queue counts its valid entries per rank and drives ``rank_pending``
-  (one bit per rank) to the scheduler for power-down. The count of a rank goes
-  up when an entry of that rank is inserted and down when one is freed, with
-  the rank taken from the inserted line and from the freed entry, so no entry
-  is searched. The bit is a register, loaded with whether the next count is
+  (one bit per rank) to the scheduler. The count of a rank goes up when an
+  entry of that rank is inserted and down when one is freed, with the rank
+  taken from the inserted line and from the freed entry, so no entry is
+  searched. Each queue inserts and frees at most one entry per cycle. The bit is a register, loaded with whether the next count is
   nonzero. A read-queue entry counts from its insert to the cycle in which its
   line goes to the front end, waiting and forwarded reads included. A
   write-queue entry counts from its allocation to its retirement, so an issued
@@ -371,12 +371,15 @@ Waiting reads in the queues
 A read-queue entry and the RMW state of a write-queue entry gain a waiting
 state, a refused bit and a verified bit. A decoded line whose verdict asks for
 an isolation sends the request through the queue's request register, if that
-is free, and puts the entry into the waiting state in the same cycle. The
-register keeps the index of the entry that loaded it. The refused bit of an
-entry is set when the entry starts to wait and the register is busy, when the
+is free, and puts the entry into the waiting state in the same cycle. Starting
+a wait clears the verified bit, so a verification of an earlier wait never
+releases a correction. The register keeps the index of the entry that loaded
+it, with a valid bit that is cleared when the engine takes the request or the
+entry leaves its wait. A new wait sets the refused bit when the register is
+busy, and when a read-queue entry waits after an uncorrectable pair, which
+sends no request, and clears it otherwise. The bit is also set when the
 recovery engine raises ``iso_req_refused`` with its ready while the register
-holds the entry's request, and when a read-queue entry waits after an
-uncorrectable pair, which sends no request. ``blk`` removes entries of the
+holds the entry's request, and it is cleared when the entry leaves the wait. ``blk`` removes entries of the
 blocked line from the column picks one cycle after it appears, and the
 scheduler refuses a host column request on the blocked line in the first
 cycle, so the block is exact. A read-queue entry counts its waits for the rule
@@ -418,11 +421,11 @@ cycle does not release an entry whose request goes to the register, because
 its own isolation is still to come. A request that is still in the register
 when the isolation of its line ends leaves its entry released by the line
 match, and when the request is taken later it only adds an isolation of the
-line. The recovery engine merges no request into a running isolation in its
+line. Its index is no longer valid then, so a late refusal sets no refused
+bit. The recovery engine merges no request into a running isolation in its
 release cycle, so a merged request always sees the end of the isolation it
-joined. The register's index can name a slot whose entry has been released and
-reused since. Such an entry started to wait while the register was busy, so
-its refused bit is already set, and a late refusal changes nothing. The read
+joined. A refusal in the cycle of an ``iso_done`` releases its entry at once,
+because the refused bit would only be set a cycle later. The read
 queue chooses between poison and waiting for an uncorrectable pair with
 ``iso_busy`` of the cycle in which the second line returns. Waiting read-queue
 entries are not DRAM-bound, so they count neither for the direction nor for
