@@ -3,7 +3,8 @@
 module qz_rq
   import qz_pkg::*;
 #(
-    parameter int SKID_DEPTH = 2
+    parameter int SKID_DEPTH = 2,
+    parameter int NUM_RANKS  = 2
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -55,6 +56,7 @@ module qz_rq
     output logic [ QUEUE_CNT_W-1:0] o_dram_pending,
     output logic                    o_starved,
     output logic                    o_empty,
+    output logic [   NUM_RANKS-1:0] o_rank_pending,
 
     // Decoded lines and the read return
     input  logic      i_dec_valid,
@@ -69,8 +71,10 @@ module qz_rq
     input  logic        i_iso_busy,
     output logic        o_iso_req_valid,
     input  logic        i_iso_req_ready,
+    input  logic        i_iso_req_refused,
     output iso_req_t    o_iso_req,
     input  line_bcast_t i_iso_done,
+    input  mark_set_t   i_mark_set,
     input  line_bcast_t i_blk,
     input  logic        i_drain
 );
@@ -116,7 +120,8 @@ module qz_rq
   logic       [      DEPTH-1:0]            verified_r;
   logic       [      DEPTH-1:0]            verified_nxt;
   logic       [      DEPTH-1:0]            blk_hit_r;
-  logic       [      DEPTH-1:0]            done_hit;
+  logic       [      DEPTH-1:0]            release_hit;
+  logic       [      DEPTH-1:0]            line_hit;
   logic       [    WAITS_W-1:0]            waits_r         [DEPTH];
   logic       [    WAITS_W-1:0]            waits_nxt       [DEPTH];
   wait_t                                   wait_r          [DEPTH];
@@ -177,6 +182,8 @@ module qz_rq
   logic                                    dec_pair_wait;
   logic                                    dec_wait;
   logic                                    dec_again;
+  logic                                    dec_again_verified;
+  logic                                    dec_refused;
   logic                                    dec_ask;
   logic                                    dec_deliver;
   logic                                    ret_valid_nxt;
@@ -191,7 +198,6 @@ module qz_rq
 
   // Status
   logic       [QUEUE_CNT_W-1:0]            dram_pending_r;
-  logic       [QUEUE_CNT_W-1:0]            waiting_cnt_r;
   logic                                    starved_r;
 
   // The reorder buffer hands out a tag only when its slot is free
@@ -209,7 +215,6 @@ module qz_rq
       hit_eff[e]     = row_hit[e] && bank_open[e];
       urgent[e]      = wait_r[e] > i_sched_cfg.starve_cap;
       hit_pending[e] = pending_r[e] && hit_eff[e];
-      done_hit[e]    = i_iso_done.valid && addr_r[e] == i_iso_done.addr;
     end
   end
 
@@ -398,14 +403,45 @@ module qz_rq
   assign dec_ask = dec_provisional || (dec_pair && !i_iso_busy);
   assign dec_deliver = dec_host && !dec_retry && !dec_wait;
 
-  // A wait that starts in the cycle of an isolation end would miss it, so the
-  // entry is read again at once
-  assign dec_again = dec_wait && i_iso_done.valid;
-
   // Load the request register only when it is free; a refused read still
   // waits. A free register may take any host line's address, valid or not.
   assign iso_load = dec_ask && iso_req_free;
   assign iso_line = '{addr: addr_r[dec_tag], src: ISO_SRC_HOST};
+
+  // A pair that waits sends no request, so it counts as refused
+  assign dec_refused = dec_pair_wait || !iso_req_free;
+
+  // Release waiting entries on their own line's end, a mark of their rank, or
+  // any end once refused; a wait that starts in the cycle of such an event
+  // would miss it, so the entry is read again at once
+  qz_iso_wait #(
+      .ENTRIES(DEPTH)
+  ) u_iso_wait (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_entry_addr    (addr_r),
+      .i_waiting       (waiting_r),
+      .i_leave         ('0),
+      .i_wait          (dec_wait),
+      .i_wait_idx      (dec_tag),
+      .i_wait_refused  (dec_refused),
+      .i_req_load      (iso_load),
+      .i_req_valid     (o_iso_req_valid),
+      .i_req_ready     (i_iso_req_ready),
+      .i_req_refused   (i_iso_req_refused),
+      .i_iso_busy      (i_iso_busy),
+      .i_iso_done      (i_iso_done),
+      .i_mark_set      (i_mark_set),
+      .o_release       (release_hit),
+      .o_line_hit      (line_hit),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_refused       (),
+      .o_owner         (),
+      .o_owner_valid   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_again         (dec_again),
+      .o_again_verified(dec_again_verified)
+  );
 
   qz_iso_req_reg u_iso_req (
       .i_clk    (i_clk),
@@ -501,23 +537,22 @@ module qz_rq
       retried_nxt[dec_tag] = 1'b1;
     end
 
-    // Make every waiting entry a first read at the end of an isolation, and
-    // verify those of its line
-    if (i_iso_done.valid) begin
-      pending_nxt |= waiting_r;
-      retried_nxt &= ~waiting_r;
-      verified_nxt |= waiting_r & done_hit;
-      waiting_nxt = '0;
-    end
+    // Make released entries first reads, and verify those of the ending line
+    pending_nxt |= release_hit;
+    retried_nxt &= ~release_hit;
+    verified_nxt |= release_hit & line_hit;
+    waiting_nxt &= ~release_hit;
 
     if (dec_wait) begin
       if (dec_pair_wait) begin
         waits_nxt[dec_tag] = waits_r[dec_tag] + 1'b1;
       end
+      // A new wait forgets an earlier verification, because only an end of
+      // its line within this wait may release a correction
+      verified_nxt[dec_tag] = dec_again && dec_again_verified;
       if (dec_again) begin
-        pending_nxt[dec_tag]  = 1'b1;
-        retried_nxt[dec_tag]  = 1'b0;
-        verified_nxt[dec_tag] = verified_r[dec_tag] || done_hit[dec_tag];
+        pending_nxt[dec_tag] = 1'b1;
+        retried_nxt[dec_tag] = 1'b0;
       end else begin
         waiting_nxt[dec_tag] = 1'b1;
       end
@@ -562,35 +597,68 @@ module qz_rq
     end
   end
 
-  // Count DRAM-bound and waiting entries; waiting ones are not DRAM-bound
+  // Count DRAM-bound entries; waiting ones are not DRAM-bound
   logic [QUEUE_CNT_W-1:0] released;
   logic [QUEUE_CNT_W-1:0] pending_base;
-  logic [QUEUE_CNT_W-1:0] waiting_base;
   logic                   dec_reread;
-  logic                   dec_hold;
 
-  assign released = i_iso_done.valid ? waiting_cnt_r : '0;
+  always_comb begin
+    released = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      released += QUEUE_CNT_W'(release_hit[e]);
+    end
+  end
 
   // Add the verdict last, as a select between two sums, because it arrives
   // late; a retry and a read at once exclude each other
   assign pending_base = dram_pending_r + QUEUE_CNT_W'(insert && !i_lookup_hit) + released
       - QUEUE_CNT_W'(i_rd_col_take);
-  assign waiting_base = waiting_cnt_r - released;
   assign dec_reread = dec_retry || dec_again;
-  assign dec_hold = dec_wait && !dec_again;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dram_pending_r <= '0;
-      waiting_cnt_r  <= '0;
       starved_r      <= 1'b0;
     end else begin
       dram_pending_r <= dec_reread ? pending_base + 1'b1 : pending_base;
-      waiting_cnt_r <= dec_hold ? waiting_base + 1'b1 : waiting_base;
       starved_r <= |(pending_r & urgent);
     end
   end
 
+  // Count the entries of each rank from insert to return, with the verdict
+  // added last as a select
+  logic [QUEUE_CNT_W-1:0] rank_cnt_r [NUM_RANKS];
+  logic [QUEUE_CNT_W-1:0] rank_base  [NUM_RANKS];
+  logic [  NUM_RANKS-1:0] rank_dec;
+  logic [  NUM_RANKS-1:0] rank_pending_r;
+  logic [     RANK_W-1:0] skid_rank;
+
+  assign skid_rank = addr_r[skid_tag].rank;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rank_base[r] = rank_cnt_r[r]
+          + QUEUE_CNT_W'(insert && i_rd_line.addr.rank == RANK_W'(r))
+          - QUEUE_CNT_W'(skid_pop && skid_rank == RANK_W'(r));
+      rank_dec[r] = dec_deliver && i_dec_line.rank == RANK_W'(r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rank_pending_r <= '0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        rank_cnt_r[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        rank_cnt_r[r]     <= rank_dec[r] ? rank_base[r] - 1'b1 : rank_base[r];
+        rank_pending_r[r] <= rank_dec[r] ? rank_base[r] != QUEUE_CNT_W'(1) : rank_base[r] != '0;
+      end
+    end
+  end
+
+  assign o_rank_pending = rank_pending_r;
   assign o_dram_pending = dram_pending_r;
   assign o_starved      = starved_r;
   assign o_empty        = !(|valid_r) && !ret_valid_r;
@@ -670,12 +738,6 @@ module qz_rq
   else $error("pending flag on a free entry");
 
   // Waiting reads and isolation requests
-  a_waiting_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(waiting_cnt_r) == $countones(
-      waiting_r
-  ))
-  else $error("waiting count differs from the waiting entries");
-
   a_waiting_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (waiting_r & ~(valid_r & ~pending_r & ~fwd_r)) == '0)

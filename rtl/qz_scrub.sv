@@ -33,9 +33,13 @@ module qz_scrub
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Isolations
+    input  logic        i_iso_busy,
     output logic        o_iso_req_valid,
     input  logic        i_iso_req_ready,
+    input  logic        i_iso_req_refused,
     output iso_req_t    o_iso_req,
+    input  line_bcast_t i_iso_done,
+    input  mark_set_t   i_mark_set,
     input  line_bcast_t i_blk,
 
     // One pulse for each wrap of the last rank
@@ -50,7 +54,8 @@ module qz_scrub
   typedef enum logic [1:0] {
     RANK_IDLE,
     RANK_WANT,
-    RANK_OUT
+    RANK_OUT,
+    RANK_WAIT
   } rank_state_e;
 
   // Line position of one rank, incremented column first
@@ -102,6 +107,17 @@ module qz_scrub
   logic                               dec_retry;
   logic                               iso_req_free;
   iso_req_t                           iso_line;
+  logic                               iso_taken;
+  rank_t                              iso_owner;
+  logic                               iso_owner_valid;
+  dram_addr_t  [       NUM_RANKS-1:0] rank_line;
+  logic        [       NUM_RANKS-1:0] waiting;
+  logic        [       NUM_RANKS-1:0] refused;
+  logic        [       NUM_RANKS-1:0] leave;
+  logic        [       NUM_RANKS-1:0] release_hit;
+  logic        [       NUM_RANKS-1:0] line_hit;
+  logic                               dec_again;
+  logic                               dec_again_done;
   logic                               iso_load;
   logic                               pass_r;
 
@@ -167,7 +183,7 @@ module qz_scrub
       ? retried_r[dec_rank]
       : i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure && !i_dec_line.known_bit);
 
-  // Load the request register only when it is free; a refused line is dropped
+  // Load the request register only when it is free; a refused line waits
   assign iso_load = dec_ask && iso_req_free;
   assign iso_line = '{addr: line_addr(RANK_W'(dec_rank), pos_r[dec_rank]), src: ISO_SRC_SCRUB};
 
@@ -181,6 +197,45 @@ module qz_scrub
       .o_valid  (o_iso_req_valid),
       .i_ready  (i_iso_req_ready),
       .o_req    (o_iso_req)
+  );
+
+  // Wait after a request until the engine takes it; a refused rank reads its
+  // line again at the next end or a mark of its rank
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rank_line[r] = line_addr(RANK_W'(r), pos_r[r]);
+      waiting[r]   = state_r[r] == RANK_WAIT;
+      leave[r]     = waiting[r] && refused[r] && stopped;
+    end
+  end
+
+  assign iso_taken = o_iso_req_valid && i_iso_req_ready && !i_iso_req_refused;
+
+  qz_iso_wait #(
+      .ENTRIES(NUM_RANKS)
+  ) u_iso_wait (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_entry_addr    (rank_line),
+      .i_waiting       (waiting),
+      .i_leave         (leave),
+      .i_wait          (dec_ask),
+      .i_wait_idx      (dec_rank),
+      .i_wait_refused  (!iso_req_free),
+      .i_req_load      (iso_load),
+      .i_req_valid     (o_iso_req_valid),
+      .i_req_ready     (i_iso_req_ready),
+      .i_req_refused   (i_iso_req_refused),
+      .i_iso_busy      (i_iso_busy),
+      .i_iso_done      (i_iso_done),
+      .i_mark_set      (i_mark_set),
+      .o_release       (release_hit),
+      .o_line_hit      (line_hit),
+      .o_refused       (refused),
+      .o_owner         (iso_owner),
+      .o_owner_valid   (iso_owner_valid),
+      .o_again         (dec_again),
+      .o_again_verified(dec_again_done)
   );
 
   // Next position of each rank, wrapping below the capacity
@@ -225,9 +280,30 @@ module qz_scrub
         if (dec_retry) begin
           state_nxt[r]   = RANK_WANT;
           retried_nxt[r] = 1'b1;
+        end else if (dec_ask && !(dec_again && dec_again_done)) begin
+          state_nxt[r]   = dec_again ? RANK_WANT : RANK_WAIT;
+          retried_nxt[r] = 1'b0;
         end else begin
           state_nxt[r] = RANK_IDLE;
           advance[r]   = 1'b1;
+        end
+      end
+
+      // End a wait: the line is done once the engine has its request or its
+      // isolation has ended, and is read again otherwise
+      if (waiting[r]) begin
+        if (release_hit[r]) begin
+          if (line_hit[r]) begin
+            state_nxt[r] = RANK_IDLE;
+            advance[r]   = 1'b1;
+          end else begin
+            state_nxt[r] = RANK_WANT;
+          end
+        end else if (iso_taken && iso_owner_valid && iso_owner == rank_t'(r) && !refused[r]) begin
+          state_nxt[r] = RANK_IDLE;
+          advance[r]   = 1'b1;
+        end else if (leave[r]) begin
+          state_nxt[r] = RANK_IDLE;
         end
       end
 

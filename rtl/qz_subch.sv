@@ -172,6 +172,15 @@ module qz_subch
   logic scrub_iso_valid;
   logic scrub_iso_ready;
   iso_req_t scrub_iso;
+
+  // The recovery engine reports no refusals yet
+  logic host_iso_refused;
+  logic rmw_iso_refused;
+  logic scrub_iso_refused;
+
+  assign host_iso_refused  = 1'b0;
+  assign rmw_iso_refused   = 1'b0;
+  assign scrub_iso_refused = 1'b0;
   line_bcast_t blk;
   line_bcast_t iso_done;
   logic iso_busy;
@@ -184,7 +193,10 @@ module qz_subch
   line_raw_t raw_line;
 
   // Read queue
-  qz_rq u_rq (
+  /* verilator lint_off PINCONNECTEMPTY */
+  qz_rq #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_rq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_sched_cfg      (i_sched_cfg),
@@ -220,6 +232,7 @@ module qz_subch
       .o_dram_pending   (rq_dram_reads),
       .o_starved        (rq_starved),
       .o_empty          (rq_empty),
+      .o_rank_pending   (),
       .i_dec_valid      (dec_valid),
       .i_dec_line       (dec_line),
       .o_ret_valid      (o_ret_valid),
@@ -227,14 +240,18 @@ module qz_subch
       .i_iso_busy       (iso_busy),
       .o_iso_req_valid  (host_iso_valid),
       .i_iso_req_ready  (host_iso_ready),
+      .i_iso_req_refused(host_iso_refused),
       .o_iso_req        (host_iso),
       .i_iso_done       (iso_done),
+      .i_mark_set       (o_mark_set),
       .i_blk            (blk),
       .i_drain          (i_drain)
   );
 
   // Write queue
-  qz_wq u_wq (
+  qz_wq #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_wq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_sched_cfg      (i_sched_cfg),
@@ -278,12 +295,17 @@ module qz_subch
       .o_hit_any        (wq_hit_any),
       .o_hit_multi      (wq_hit_multi),
       .o_empty          (wq_empty),
+      .o_rank_pending   (),
+      .i_iso_busy       (iso_busy),
       .o_iso_req_valid  (rmw_iso_valid),
       .i_iso_req_ready  (rmw_iso_ready),
+      .i_iso_req_refused(rmw_iso_refused),
       .o_iso_req        (rmw_iso),
       .i_iso_done       (iso_done),
+      .i_mark_set       (o_mark_set),
       .i_blk            (blk)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Scheduler with bank timing, refresh and power control
   /* verilator lint_off PINCONNECTEMPTY */
@@ -417,9 +439,13 @@ module qz_subch
       .i_scrub_col_take(scrub_col_take),
       .i_dec_valid     (dec_valid),
       .i_dec_line      (dec_line),
+      .i_iso_busy      (iso_busy),
       .o_iso_req_valid (scrub_iso_valid),
       .i_iso_req_ready (scrub_iso_ready),
+      .i_iso_req_refused(scrub_iso_refused),
       .o_iso_req       (scrub_iso),
+      .i_iso_done      (iso_done),
+      .i_mark_set      (o_mark_set),
       .i_blk           (blk),
       .o_pass          (scrub_pass)
   );

@@ -2,7 +2,9 @@
 
 module qz_wq
   import qz_pkg::*;
-(
+#(
+    parameter int NUM_RANKS = 2
+) (
     input logic       i_clk,
     input logic       i_rst_n,
     // Only the write-age cap is used here
@@ -68,12 +70,16 @@ module qz_wq
     output logic [NUM_BANK_IDX-1:0] o_hit_any,
     output logic [NUM_BANK_IDX-1:0] o_hit_multi,
     output logic                    o_empty,
+    output logic [   NUM_RANKS-1:0] o_rank_pending,
 
     // Isolations
+    input  logic        i_iso_busy,
     output logic        o_iso_req_valid,
     input  logic        i_iso_req_ready,
+    input  logic        i_iso_req_refused,
     output iso_req_t    o_iso_req,
     input  line_bcast_t i_iso_done,
+    input  mark_set_t   i_mark_set,
     input  line_bcast_t i_blk
 );
 
@@ -122,7 +128,8 @@ module qz_wq
   logic       [      DEPTH-1:0] verified_r;
   logic       [      DEPTH-1:0] verified_nxt;
   logic       [      DEPTH-1:0] blk_hit_r;
-  logic       [      DEPTH-1:0] done_hit;
+  logic       [      DEPTH-1:0] release_hit;
+  logic       [      DEPTH-1:0] line_hit;
   logic       [      DEPTH-1:0] poison_r;
   logic       [      DEPTH-1:0] poison_nxt;
   fwd_cnt_t                     fwd_cnt_r       [DEPTH];
@@ -178,6 +185,7 @@ module qz_wq
   logic                         dec_retry;
   logic                         dec_wait;
   logic                         dec_again;
+  logic                         dec_again_verified;
   logic                         iso_req_free;
   iso_req_t                     iso_line;
   logic                         iso_load;
@@ -229,7 +237,6 @@ module qz_wq
       bank_open[e] = i_bank_state[bank[e]].open;
       hit_eff[e] = row_hit[e] && bank_open[e];
       hit_pending[e] = valid_r[e] && !issued_r[e] && hit_eff[e];
-      done_hit[e] = i_iso_done.valid && addr_r[e] == i_iso_done.addr;
     end
   end
 
@@ -301,10 +308,6 @@ module qz_wq
       && (dec_provisional || (dec_uncorr && rmw_retry_r[dec_slot]));
   assign fill_push = dec_rmw && !dec_retry && !dec_wait;
 
-  // A wait that starts in the cycle of an isolation end would miss it, so the
-  // entry is read again at once
-  assign dec_again = dec_wait && i_iso_done.valid;
-
   // Load the request register only when it is free; a refused entry still waits
   assign iso_load = dec_wait && iso_req_free;
   assign iso_line = '{addr: addr_r[dec_slot], src: ISO_SRC_RMW};
@@ -319,6 +322,38 @@ module qz_wq
       .o_valid  (o_iso_req_valid),
       .i_ready  (i_iso_req_ready),
       .o_req    (o_iso_req)
+  );
+
+  // Release waiting entries on their own line's end, a mark of their rank, or
+  // any end once refused; a wait that starts in the cycle of such an event
+  // would miss it, so the entry is read again at once
+  qz_iso_wait #(
+      .ENTRIES(DEPTH)
+  ) u_iso_wait (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_entry_addr    (addr_r),
+      .i_waiting       (rmw_wait_r),
+      .i_leave         ('0),
+      .i_wait          (dec_wait),
+      .i_wait_idx      (dec_slot),
+      .i_wait_refused  (!iso_req_free),
+      .i_req_load      (iso_load),
+      .i_req_valid     (o_iso_req_valid),
+      .i_req_ready     (i_iso_req_ready),
+      .i_req_refused   (i_iso_req_refused),
+      .i_iso_busy      (i_iso_busy),
+      .i_iso_done      (i_iso_done),
+      .i_mark_set      (i_mark_set),
+      .o_release       (release_hit),
+      .o_line_hit      (line_hit),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_refused       (),
+      .o_owner         (),
+      .o_owner_valid   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_again         (dec_again),
+      .o_again_verified(dec_again_verified)
   );
 
   // Queue fills; a stored-poisoned line or a verified uncorrectable one fills poisoned
@@ -481,19 +516,16 @@ module qz_wq
       rmw_retry_nxt[dec_slot] = 1'b1;
     end
 
-    // Make every waiting entry a first read at the end of an isolation, and
-    // verify those of its line
-    if (i_iso_done.valid) begin
-      rmw_retry_nxt &= ~rmw_wait_r;
-      verified_nxt |= rmw_wait_r & done_hit;
-      rmw_wait_nxt = '0;
-    end
+    // Make released entries first reads, and verify those of the ending line
+    rmw_retry_nxt &= ~release_hit;
+    verified_nxt |= release_hit & line_hit;
+    rmw_wait_nxt &= ~release_hit;
 
     if (dec_wait) begin
       rmw_out_nxt[dec_slot] = 1'b0;
       if (dec_again) begin
         rmw_retry_nxt[dec_slot] = 1'b0;
-        verified_nxt[dec_slot]  = done_hit[dec_slot];
+        verified_nxt[dec_slot]  = dec_again_verified;
       end else begin
         rmw_wait_nxt[dec_slot] = 1'b1;
       end
@@ -617,6 +649,37 @@ module qz_wq
     end
   end
 
+  // Count the entries of each rank from allocation to retirement
+  logic [QUEUE_CNT_W-1:0] rank_cnt_r     [NUM_RANKS];
+  logic [QUEUE_CNT_W-1:0] rank_cnt_nxt   [NUM_RANKS];
+  logic [  NUM_RANKS-1:0] rank_pending_r;
+  logic [     RANK_W-1:0] retire_rank;
+
+  assign retire_rank = addr_r[retire_slot].rank;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      rank_cnt_nxt[r] = rank_cnt_r[r]
+          + QUEUE_CNT_W'(wr_alloc && i_wr_line.addr.rank == RANK_W'(r))
+          - QUEUE_CNT_W'(retire && retire_rank == RANK_W'(r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rank_pending_r <= '0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        rank_cnt_r[r] <= '0;
+      end
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        rank_cnt_r[r]     <= rank_cnt_nxt[r];
+        rank_pending_r[r] <= rank_cnt_nxt[r] != '0;
+      end
+    end
+  end
+
+  assign o_rank_pending = rank_pending_r;
   assign o_count = count_r;
   assign o_empty = count_r == '0;
   assign o_aged  = aged_r;

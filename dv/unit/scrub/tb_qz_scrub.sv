@@ -13,7 +13,8 @@ module tb_qz_scrub;
   typedef enum int {
     IDLE,
     WANT,
-    OUT
+    OUT,
+    WAIT
   } rank_state_e;
 
   // Walk position of one rank, column first
@@ -50,7 +51,11 @@ module tb_qz_scrub;
   dec_line_t                             dec_line;
   logic                                  iso_req_valid;
   logic                                  iso_req_ready;
+  logic                                  iso_req_refused;
   iso_req_t                              iso_req;
+  logic                                  iso_busy;
+  line_bcast_t                           iso_done;
+  mark_set_t                             mark_set;
   line_bcast_t                           blk;
   logic                                  pass;
 
@@ -74,6 +79,9 @@ module tb_qz_scrub;
   int                                    p_erasure;
   int                                    p_poison;
   int                                    p_iso_ready;
+  int                                    p_iso_refuse;
+  int                                    p_stray_iso;
+  int                                    p_mark;
   int                                    p_blk;
   int                                    lat_min;
   int                                    lat_max;
@@ -99,6 +107,14 @@ module tb_qz_scrub;
   int                                    round_start;
   bit                                    req_valid;
   dram_addr_t                            req_addr;
+  int                                    req_owner;
+  bit                                    refused_bit    [   NUM_RANKS];
+
+  // Recovery stand-in: accepted and stray isolations run one at a time
+  dram_addr_t                            iso_q          [           $];
+  bit                                    iso_running;
+  dram_addr_t                            iso_line;
+  int                                    iso_end;
   bit                                    pass_due;
   ret_t                                  ret_q          [           $];
   verdict_e                              verdict_q      [           $];
@@ -111,6 +127,12 @@ module tb_qz_scrub;
   int                                    retries;
   int                                    requests;
   int                                    refused;
+  int                                    engine_refused;
+  int                                    accepted;
+  int                                    line_releases;
+  int                                    rank_releases;
+  int                                    end_releases;
+  int                                    stranded_releases;
   int                                    wraps          [   NUM_RANKS];
   int                                    starved_pres;
   int                                    quick_starts;
@@ -134,9 +156,13 @@ module tb_qz_scrub;
       .i_scrub_col_take(scrub_col_take),
       .i_dec_valid     (dec_valid),
       .i_dec_line      (dec_line),
+      .i_iso_busy      (iso_busy),
       .o_iso_req_valid (iso_req_valid),
       .i_iso_req_ready (iso_req_ready),
+      .i_iso_req_refused(iso_req_refused),
       .o_iso_req       (iso_req),
+      .i_iso_done      (iso_done),
+      .i_mark_set      (mark_set),
       .i_blk           (blk),
       .o_pass          (pass)
   );
@@ -231,13 +257,73 @@ module tb_qz_scrub;
     retried[rank] = 1'b0;
   endfunction
 
+  // Ask for an isolation and wait until the engine takes the request; a
+  // request that finds the register busy is refused at once. A wait decided
+  // in the cycle of an event that would end it ends at once.
   function automatic void ask_isolation(int rank);
-    if (!req_valid) begin
+    bit line_end;
+    bit again;
+    bit busy;
+    busy     = req_valid;
+    line_end = iso_done.valid && iso_done.addr == line_of(rank);
+    again    = line_end || (mark_set.valid && int'(mark_set.rank) == rank) || (iso_done.valid && busy);
+    if (!busy) begin
       req_valid = 1'b1;
       req_addr  = line_of(rank);
+      req_owner = rank;
       requests++;
     end else begin
       refused++;
+    end
+    if (again && line_end) begin
+      advance(rank);
+    end else if (again) begin
+      state[rank]      = WANT;
+      retried[rank]    = 1'b0;
+      want_since[rank] = cycle;
+    end else begin
+      state[rank]       = WAIT;
+      retried[rank]     = 1'b0;
+      refused_bit[rank] = busy;
+    end
+  endfunction
+
+  // End the waits of this cycle: the own line's end finishes the line, a
+  // mark of the rank, any end once refused, or no isolation and no request
+  // left read it again, and a taken request finishes it
+  function automatic void model_waits(bit was_waiting[NUM_RANKS], bit stranded, bit taken,
+                                      bit taken_refused, int owner);
+    bit line_end;
+    bit rank_mark;
+    bit refuse_now;
+    bit any_end;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (!was_waiting[r]) continue;
+      line_end   = iso_done.valid && iso_done.addr == line_of(r);
+      rank_mark  = mark_set.valid && int'(mark_set.rank) == r;
+      refuse_now = taken && taken_refused && owner == r;
+      any_end    = iso_done.valid && (refused_bit[r] || refuse_now);
+      if (line_end || rank_mark || any_end || stranded) begin
+        if (line_end) line_releases++;
+        else if (rank_mark) rank_releases++;
+        else if (any_end) end_releases++;
+        else stranded_releases++;
+        refused_bit[r] = 1'b0;
+        if (line_end) begin
+          advance(r);
+        end else begin
+          state[r]      = WANT;
+          retried[r]    = 1'b0;
+          want_since[r] = cycle;
+        end
+      end else if (taken && !taken_refused && owner == r && !refused_bit[r]) begin
+        advance(r);
+      end else if (refused_bit[r] && scrub_stopped()) begin
+        refused_bit[r] = 1'b0;
+        state[r]       = IDLE;
+      end else if (refuse_now) begin
+        refused_bit[r] = 1'b1;
+      end
     end
   endfunction
 
@@ -250,7 +336,7 @@ module tb_qz_scrub;
     case (verdict)
       VERDICT_CORRECTED: begin
         if (!erasure) ask_isolation(rank);
-        advance(rank);
+        else advance(rank);
       end
       VERDICT_UNCORR: begin
         if (!retried[rank]) begin
@@ -260,7 +346,6 @@ module tb_qz_scrub;
           retries++;
         end else begin
           ask_isolation(rank);
-          advance(rank);
         end
       end
       default: advance(rank);
@@ -419,6 +504,9 @@ module tb_qz_scrub;
 
   always @(posedge clk) begin
     bit idle;
+    bit was_waiting[NUM_RANKS];
+    bit stranded;
+    bit taken;
     cycle++;
     if (rst_n) begin
       check_outputs();
@@ -441,11 +529,23 @@ module tb_qz_scrub;
       end
       if (other_valid) apply_row(other_cmd);
 
-      if (iso_req_valid && iso_req_ready) req_valid = 1'b0;
+      for (int r = 0; r < NUM_RANKS; r++) was_waiting[r] = state[r] == WAIT;
+      stranded = !iso_busy && !req_valid;
+      taken    = iso_req_valid && iso_req_ready && req_valid;
+      if (taken) begin
+        req_valid = 1'b0;
+        if (iso_req_refused) begin
+          engine_refused++;
+        end else begin
+          accepted++;
+          iso_q.push_back(iso_req.addr);
+        end
+      end
       if (dec_valid && dec_line.src == SRC_SCRUB) begin
         model_return(int'(dec_line.rank), dec_line.verdict, dec_line.erasure);
       end
       model_interval(idle);
+      model_waits(was_waiting, stranded, taken, iso_req_refused, req_owner);
     end
   end
 
@@ -527,7 +627,32 @@ module tb_qz_scrub;
       dec_line.verdict = verdict_e'(rnd());
     end
 
-    iso_req_ready = chance(p_iso_ready);
+    drive_recovery();
+  endfunction
+
+  // Isolations end one at a time, now and then one of a line a rank walks,
+  // and marks come from isolations of other lines
+  function automatic void drive_recovery();
+    iso_done        = '0;
+    mark_set        = '0;
+    iso_req_ready   = chance(p_iso_ready);
+    iso_req_refused = iso_req_ready && chance(p_iso_refuse);
+    if (chance(p_mark)) begin
+      mark_set.valid = 1'b1;
+      mark_set.rank  = RANK_W'(pick(0, NUM_RANKS - 1));
+    end
+    if (iso_running && cycle >= iso_end) begin
+      iso_running    = 1'b0;
+      iso_done.valid = 1'b1;
+      iso_done.addr  = iso_line;
+    end else if (!iso_running && iso_q.size() > 0) begin
+      iso_line    = iso_q.pop_front();
+      iso_running = 1'b1;
+      iso_end     = cycle + pick(3, 40);
+    end else if (!iso_running && chance(p_stray_iso)) begin
+      iso_q.push_back(line_of(pick(0, NUM_RANKS - 1)));
+    end
+    iso_busy = iso_running || iso_q.size() > 0 || iso_done.valid;
   endfunction
 
   // ------------------------------------------------------------------
@@ -543,6 +668,9 @@ module tb_qz_scrub;
     p_erasure    = 50;
     p_poison     = 3;
     p_iso_ready  = 60;
+    p_iso_refuse = 10;
+    p_stray_iso  = 1;
+    p_mark       = 1;
     p_blk        = 1;
     lat_min      = 3;
     lat_max      = 20;
@@ -594,6 +722,9 @@ module tb_qz_scrub;
     round_start = -10;
     req_valid   = 1'b0;
     pass_due    = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) refused_bit[r] = 1'b0;
+    iso_q.delete();
+    iso_running = 1'b0;
     ret_q.delete();
     verdict_q.delete();
     erasure_q.delete();
@@ -727,13 +858,14 @@ module tb_qz_scrub;
     while (verdict_q.size() > 0) wait_cycles(1);
     wait_round();
 
-    // A request that finds the register taken is dropped
+    // A request that finds the register taken waits for the next end
     p_iso_ready = 0;
     for (int i = 0; i < 4; i++) push_verdict(VERDICT_CORRECTED, 1'b0);
     while (verdict_q.size() > 0) wait_cycles(1);
-    wait_round();
+    wait_cycles(20);
     record(refused > 0, "no isolation request found the register taken");
     p_iso_ready = 100;
+    wait_round();
     wait_cycles(4);
     $display("[%0d]   %0d retries, %0d requests, %0d refused", cycle, retries, requests, refused);
   endtask
@@ -826,6 +958,10 @@ module tb_qz_scrub;
     dec_valid      = 1'b0;
     dec_line       = '0;
     iso_req_ready  = 1'b0;
+    iso_req_refused = 1'b0;
+    iso_done       = '0;
+    mark_set       = '0;
+    iso_busy       = 1'b0;
     blk            = '0;
     bank_state     = '0;
     bank_has_hit   = '0;
@@ -847,8 +983,12 @@ module tb_qz_scrub;
 
     $display("%0d rounds, %0d reads, %0d passes, %0d quick starts, %0d starved PREs", rounds,
              reads, passes, quick_starts, starved_pres);
+    $display("isolations: %0d accepted, %0d refused by the engine; releases: %0d own line, %0d rank mark, %0d any end, %0d stranded",
+             accepted, engine_refused, line_releases, rank_releases, end_releases, stranded_releases);
     record(quick_starts > 0 && starved_pres > 0 && retries > 0 && refused > 0,
            "a scrub path was never taken");
+    record(accepted > 0 && engine_refused > 0 && line_releases > 0 && rank_releases > 0
+           && end_releases > 0, "a wait path was never taken");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "scrub unit test failed");

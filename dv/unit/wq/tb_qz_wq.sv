@@ -35,6 +35,8 @@ module tb_qz_wq;
     bit           rmw_out;
     bit           rmw_retry;
     bit           rmw_wait;
+    bit           refused;
+    bit           was_waiting;
     bit           verified;
     int           fwd_pending;
     int           slot;
@@ -156,9 +158,13 @@ module tb_qz_wq;
   logic                           empty;
   logic                           iso_req_valid;
   logic                           iso_req_ready;
+  logic                           iso_req_refused;
   iso_req_t                       iso_req;
   line_bcast_t                    iso_done;
+  mark_set_t                      mark_set;
+  logic                           iso_busy;
   line_bcast_t                    blk;
+  logic        [             1:0] rank_pending;
 
   // Results
   int                             passed;
@@ -191,6 +197,8 @@ module tb_qz_wq;
   logic        [NUM_BANK_IDX-1:0] blocked_banks;
   int                             p_erasure;
   int                             p_iso_ready;
+  int                             p_iso_refuse;
+  int                             p_mark;
   int                             p_stray_iso;
   int                             iso_min;
   int                             iso_max;
@@ -218,6 +226,7 @@ module tb_qz_wq;
   // Isolation request register as the specification gives it
   bit                             req_valid;
   dram_addr_t                     req_addr;
+  entry_c                         req_owner;
 
   // Recovery stand-in: isolations run one at a time, each blocking its line
   dram_addr_t                     iso_q           [           $];
@@ -250,7 +259,12 @@ module tb_qz_wq;
   int                             iso_requests;
   int                             iso_waits;
   int                             iso_refused;
+  int                             engine_refused;
   int                             iso_dones;
+  int                             line_releases;
+  int                             rank_releases;
+  int                             end_releases;
+  int                             stranded_releases;
   int                             verified_fills;
   int                             verified_poison;
   int                             erasure_fills;
@@ -307,10 +321,14 @@ module tb_qz_wq;
       .o_hit_any        (hit_any),
       .o_hit_multi      (hit_multi),
       .o_empty          (empty),
+      .o_rank_pending   (rank_pending),
+      .i_iso_busy       (iso_busy),
       .o_iso_req_valid  (iso_req_valid),
       .i_iso_req_ready  (iso_req_ready),
+      .i_iso_req_refused(iso_req_refused),
       .o_iso_req        (iso_req),
       .i_iso_done       (iso_done),
+      .i_mark_set       (mark_set),
       .i_blk            (blk)
   );
 
@@ -576,15 +594,19 @@ module tb_qz_wq;
     ret_q.push_back(ret);
   endfunction
 
-  // Ask for an isolation of the entry's line and wait for the end of one
+  // Ask for an isolation of the entry's line and wait; a request that finds
+  // the register busy is refused at once
   function automatic void ask_isolation(entry_c entry);
     entry.rmw_wait = 1'b1;
     iso_waits++;
     if (!req_valid) begin
-      req_valid = 1'b1;
-      req_addr  = entry.addr;
+      req_valid      = 1'b1;
+      req_addr       = entry.addr;
+      req_owner      = entry;
+      entry.refused  = 1'b0;
       iso_requests++;
     end else begin
+      entry.refused = 1'b1;
       iso_refused++;
     end
   endfunction
@@ -633,14 +655,30 @@ module tb_qz_wq;
     retire_check(entry);
   endfunction
 
-  // The end of an isolation makes every waiting entry a first read again
-  function automatic void model_iso_done(dram_addr_t addr);
-    iso_dones++;
+  // A waiting entry becomes a first read again at the end of its own line's
+  // isolation, at a mark of its rank, at any end once refused, and when no
+  // isolation and no request is left; only the own line's end verifies it
+  function automatic void model_release(bit stranded);
+    bit line_end;
+    bit rank_mark;
+    bit any_end;
+    bit left;
+    if (iso_done.valid) iso_dones++;
     foreach (entries[i]) begin
       if (entries[i].state == GONE || !entries[i].rmw_wait) continue;
+      line_end  = iso_done.valid && entries[i].addr == iso_done.addr;
+      rank_mark = mark_set.valid && entries[i].addr.rank == mark_set.rank;
+      any_end   = iso_done.valid && entries[i].refused;
+      left      = stranded && entries[i].was_waiting;
+      if (!(line_end || rank_mark || any_end || left)) continue;
+      if (line_end) line_releases++;
+      else if (rank_mark) rank_releases++;
+      else if (any_end) end_releases++;
+      else stranded_releases++;
       entries[i].rmw_wait  = 1'b0;
       entries[i].rmw_retry = 1'b0;
-      if (entries[i].addr == addr) entries[i].verified = 1'b1;
+      entries[i].refused   = 1'b0;
+      if (line_end) entries[i].verified = 1'b1;
     end
   endfunction
 
@@ -713,6 +751,21 @@ module tb_qz_wq;
     record(int'(count) >= lo && int'(count) <= hi, $sformatf(
            "occupancy %0d outside %0d..%0d", count, lo, hi));
     record(empty == (count == 0), "empty flag differs from the occupancy");
+
+    // A rank is pending while a live entry names it, and idle once none is held
+    for (int r = 0; r < 2; r++) begin
+      int live_r;
+      int held_r;
+      live_r = 0;
+      held_r = 0;
+      foreach (entries[i]) begin
+        if (int'(entries[i].addr.rank) != r) continue;
+        if (entries[i].state == LIVE) live_r++;
+        if (entries[i].state != GONE) held_r++;
+      end
+      if (live_r > 0) record(rank_pending[r], $sformatf("rank %0d not pending with %0d live entries", r, live_r));
+      if (held_r == 0) record(!rank_pending[r], $sformatf("rank %0d pending with no entry", r));
+    end
 
     // Per-bank hits: unissued entries whose row is open
     old_any  = 1'b0;
@@ -934,6 +987,8 @@ module tb_qz_wq;
   // ------------------------------------------------------------------
   // Sample the cycle that ends at this edge
 
+  bit stranded;
+
   always @(posedge clk) begin
     cycle++;
     if (rst_n) begin
@@ -951,14 +1006,21 @@ module tb_qz_wq;
       if (ap_bank >= 0) tb_open[ap_bank] = 1'b0;
 
       if (lookup_valid) model_lookup(lookup_addr, lookup_hit, int'(lookup_slot), lookup_tag);
+      foreach (entries[i]) entries[i].was_waiting = entries[i].rmw_wait;
+      stranded = !iso_busy && !req_valid;
       if (iso_req_valid && iso_req_ready && req_valid) begin
         req_valid = 1'b0;
-        iso_q.push_back(iso_req.addr);
+        if (iso_req_refused) begin
+          engine_refused++;
+          if (req_owner.rmw_wait) req_owner.refused = 1'b1;
+        end else begin
+          iso_q.push_back(iso_req.addr);
+        end
       end
       // A returned line is judged by the entry's strobes at the start of the cycle
       if (dec_valid && dec_line.src == SRC_RMW) model_fill(ret_cur);
       if (wr_valid && wr_ready) model_write(wr_line);
-      if (iso_done.valid) model_iso_done(iso_done.addr);
+      model_release(stranded);
       if (fwd_req_valid && fwd_req_ready) model_fwd_accept(fwd_cur);
 
       check_returns();
@@ -1034,6 +1096,7 @@ module tb_qz_wq;
     dec_valid       = 1'b0;
     ap_bank         = -1;
     iso_done        = '0;
+    mark_set        = '0;
     if (!rst_n) begin
       wr_valid      = 1'b0;
       fwd_req_valid = 1'b0;
@@ -1178,11 +1241,17 @@ module tb_qz_wq;
     end
 
     drive_recovery();
+    iso_busy = iso_running || iso_q.size() > 0 || iso_done.valid;
   endfunction
 
   // Isolations: block the line, hold it, then release it with the end broadcast
   function automatic void drive_recovery();
-    iso_req_ready = chance(p_iso_ready);
+    iso_req_ready   = chance(p_iso_ready);
+    iso_req_refused = iso_req_ready && chance(p_iso_refuse);
+    if (chance(p_mark)) begin
+      mark_set.valid = 1'b1;
+      mark_set.rank  = RANK_W'(rnd());
+    end
     if (iso_done.valid) return;
     if (iso_running) begin
       if (cycle >= iso_end) begin
@@ -1227,6 +1296,8 @@ module tb_qz_wq;
     blocked_banks = '0;
     p_erasure     = 50;
     p_iso_ready   = 70;
+    p_iso_refuse  = 5;
+    p_mark        = 1;
     p_stray_iso   = 1;
     iso_min       = 4;
     iso_max       = 60;
@@ -1246,6 +1317,8 @@ module tb_qz_wq;
     p_host_ret  = 0;
     p_ap        = 0;
     p_stray_iso = 0;
+    p_mark      = 0;
+    p_iso_refuse = 0;
   endtask
 
   // Reset the design and the model together
@@ -1749,11 +1822,28 @@ module tb_qz_wq;
     wait_cycles(20);
     record(entry.rmw_wait && !entry.rmw_out, "waiting RMW read issued again");
 
-    // The end of another line's isolation reads it again, still unverified; the
-    // second request finds the register taken
+    // The end of another line's isolation leaves it waiting
     iso_q.push_back(line_c);
+    while (iso_q.size() != 0 || iso_running) wait_cycles(1);
+    wait_cycles(10);
+    record(entry.rmw_wait && !entry.rmw_out, "RMW read issued again at another line's end");
+
+    // A refused request reads it again at the next end, still unverified
+    $display("[%0d]   refused request of an RMW read", cycle);
+    iso_min = 60;
+    iso_max = 60;
+    iso_q.push_back(line_c);
+    while (!iso_running) wait_cycles(1);
+    p_iso_refuse = 100;
+    p_iso_ready  = 100;
+    while (req_valid) wait_cycles(1);
+    p_iso_ready  = 0;
+    p_iso_refuse = 0;
+    record(entry.rmw_wait && entry.refused && iso_running, "refused RMW read not kept waiting");
     release_return(entry, VERDICT_CORRECTED, 1'b0);
     record(entry.rmw_wait && !entry.verified, "unverified RMW read did not wait again");
+    iso_min = 10;
+    iso_max = 30;
 
     // Its own isolation verifies it, and the next correction fills the entry
     p_iso_ready = 100;
@@ -1937,7 +2027,11 @@ module tb_qz_wq;
              iso_waits, iso_refused, iso_dones, done_races);
     $display("fills: %0d verified, %0d poisoned after an isolation, %0d by erasure", verified_fills,
              verified_poison, erasure_fills);
+    $display("releases: %0d own line, %0d rank mark, %0d any end after %0d engine refusals, %0d stranded",
+             line_releases, rank_releases, end_releases, engine_refused, stranded_releases);
     record(iso_requests > 0 && iso_refused > 0 && done_races > 0, "an isolation request path unseen");
+    record(line_releases > 0 && rank_releases > 0 && end_releases > 0 && engine_refused > 0,
+           "a release path unseen");
     record(verified_fills > 0 && verified_poison > 0 && erasure_fills > 0, "a fill path unseen");
     record(blocked_checks > 0, "no candidate checked against a block");
 
