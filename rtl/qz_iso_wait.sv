@@ -110,6 +110,30 @@ module qz_iso_wait
   assign o_owner_valid = owner_valid_r;
 
 `ifndef SYNTHESIS
+  // A wait ends only after an isolation end, a mark, a taken request, a stop
+  // or with the engine idle, and an end of the entry's own line or a mark of
+  // its rank always ends it
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+    a_wait_cause :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_waiting[e] |=> i_waiting[e] || $past(
+        i_iso_done.valid || i_mark_set.valid || !i_iso_busy || i_req_valid && i_req_ready
+            || i_leave[e]
+    ))
+    else $error("entry %0d left its wait with no event", e);
+
+    a_wait_own_end :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_waiting[e] && i_iso_done.valid && i_entry_addr[e] == i_iso_done.addr |=> !i_waiting[e])
+    else $error("entry %0d kept waiting after the isolation of its line ended", e);
+
+    a_wait_mark :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_waiting[e] && i_mark_set.valid && i_entry_addr[e].rank == i_mark_set.rank
+            |=> !i_waiting[e])
+    else $error("entry %0d kept waiting after a mark of its rank", e);
+  end
+
   a_refused_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (refused_r & ~i_waiting) == '0)
   else $error("refused bit on an entry that does not wait");

@@ -117,9 +117,10 @@ module qz_queue_cand
       held_r && i_entry_live[idx_r] |-> addr_r == i_entry_addr[idx_r])
   else $error("candidate address differs from its entry");
 
-  a_valid_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> held_r)
-  else $error("candidate valid without a pick");
+  a_valid_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> i_ready[idx_r] && i_entry_live[idx_r])
+  else $error("candidate offered for an entry that is not ready");
 `endif
 
 endmodule

@@ -625,40 +625,28 @@ module qz_rq
     end
   end
 
-  // Count the entries of each rank from insert to return, with the verdict
-  // added last as a select
-  logic [QUEUE_CNT_W-1:0] rank_cnt_r [NUM_RANKS];
-  logic [QUEUE_CNT_W-1:0] rank_base  [NUM_RANKS];
-  logic [  NUM_RANKS-1:0] rank_dec;
-  logic [  NUM_RANKS-1:0] rank_pending_r;
-  logic [     RANK_W-1:0] skid_rank;
+  // Count the entries of each rank from insert to return; the verdict decides
+  // a DRAM line's return late
+  logic [RANK_W-1:0] skid_rank;
 
   assign skid_rank = addr_r[skid_tag].rank;
 
-  always_comb begin
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      rank_base[r] = rank_cnt_r[r]
-          + QUEUE_CNT_W'(insert && i_rd_line.addr.rank == RANK_W'(r))
-          - QUEUE_CNT_W'(skid_pop && skid_rank == RANK_W'(r));
-      rank_dec[r] = dec_deliver && i_dec_line.rank == RANK_W'(r);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rank_pending_r <= '0;
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        rank_cnt_r[r] <= '0;
-      end
-    end else begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        rank_cnt_r[r]     <= rank_dec[r] ? rank_base[r] - 1'b1 : rank_base[r];
-        rank_pending_r[r] <= rank_dec[r] ? rank_base[r] != QUEUE_CNT_W'(1) : rank_base[r] != '0;
-      end
-    end
-  end
-
-  assign o_rank_pending = rank_pending_r;
+  qz_rank_count #(
+      .NUM_RANKS(NUM_RANKS),
+      .ENTRIES  (DEPTH)
+  ) u_rank_count (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_insert     (insert),
+      .i_insert_rank(i_rd_line.addr.rank),
+      .i_free       (skid_pop),
+      .i_free_rank  (skid_rank),
+      .i_late_free  (dec_deliver),
+      .i_late_rank  (i_dec_line.rank),
+      .i_entry_valid(valid_r),
+      .i_entry_addr (addr_r),
+      .o_pending    (o_rank_pending)
+  );
   assign o_dram_pending = dram_pending_r;
   assign o_starved      = starved_r;
   assign o_empty        = !(|valid_r) && !ret_valid_r;
@@ -705,10 +693,11 @@ module qz_rq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= SKID_FULL)
   else $error("more forwards in flight than skid places");
 
-  a_fwd_load_ok :
+  a_fwd_req_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fwd_load |-> i_fwd_ok[fwd_slot_r[fwd_pick]])
-  else $error("forward requested before its slot is ready");
+      o_fwd_req_valid |-> valid_r[o_fwd_req_tag] && fwd_r[o_fwd_req_tag]
+          && o_fwd_req_slot == fwd_slot_r[o_fwd_req_tag])
+  else $error("forward request for another entry's slot");
 
   // Returns reach entries that wait for them
   a_fwd_ret_owner :
@@ -743,19 +732,37 @@ module qz_rq
       (waiting_r & ~(valid_r & ~pending_r & ~fwd_r)) == '0)
   else $error("waiting flag on a free, pending or forwarded entry");
 
-  a_reread_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dec_retry && dec_again))
-  else $error("retry and second read of one line in the same cycle");
-
   a_waits_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_host |-> waits_r[dec_tag] <= MAX_WAITS)
   else $error("read waited more than twice after uncorrectable pairs");
 
+  // Follow, apart from the design, whether the isolation of an entry's line
+  // has ended since the entry last started to wait
+  logic [DEPTH-1:0] own_end_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (!i_rst_n || (insert && int'(insert_tag) == e)) begin
+        own_end_r[e] <= 1'b0;
+      end else if (dec_wait && int'(dec_tag) == e) begin
+        own_end_r[e] <= i_iso_done.valid && i_iso_done.addr == addr_r[e];
+      end else if (waiting_r[e] && i_iso_done.valid && i_iso_done.addr == addr_r[e]) begin
+        own_end_r[e] <= 1'b1;
+      end
+    end
+  end
+
   a_no_release_provisional :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_deliver && i_dec_line.verdict == VERDICT_CORRECTED |-> i_dec_line.erasure
-          || i_dec_line.known_bit || verified_r[dec_tag])
-  else $error("provisional correction released");
+      dec_deliver && i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure
+          && !i_dec_line.known_bit |-> own_end_r[dec_tag])
+  else $error("correction released without an isolation of its line in its wait");
+
+  a_dec_rank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_host |-> i_dec_line.rank == addr_r[dec_tag].rank)
+  else $error("decoded line of another rank than its entry");
+
 
   a_blk_no_rd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

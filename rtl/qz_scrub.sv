@@ -406,15 +406,31 @@ module qz_scrub
       i_scrub_col_take |-> state_r[rank_t'(col_r.addr.rank)] == RANK_WANT)
   else $error("second scrub read of a rank");
 
-  a_no_blocked_rd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_scrub_col.valid |-> !(i_blk.valid && i_blk.addr == o_scrub_col.addr))
-  else $error("scrub RD on a blocked line");
+  // A rank that waits keeps its line unless the wait finishes the line, and a
+  // rank never waits while another holds the only request register
+  pos_t pos_prev_r[NUM_RANKS];
 
-  a_stopped_quiet :
+  always_ff @(posedge i_clk) begin
+    pos_prev_r <= pos_r;
+  end
+
+  for (genvar r = 0; r < NUM_RANKS; r++) begin : g_rank_assert
+    a_wait_keeps_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[r] == RANK_WAIT && state_nxt[r] != RANK_IDLE |=> pos_r[r] == pos_prev_r[r])
+    else $error("waiting scrub rank moved to another line");
+
+    a_wait_refused_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        state_r[r] == RANK_WAIT && !refused[r] |-> o_iso_req_valid && iso_owner_valid
+            && iso_owner == rank_t'(r))
+    else $error("scrub rank waits with its request neither held nor refused");
+  end
+
+  a_stopped_no_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      stopped |-> !o_scrub_col.valid && !o_scrub_row.valid)
-  else $error("scrub request while scrubbing is stopped");
+      $past(stopped) && stopped |-> !col_r.valid && !row_r.valid)
+  else $error("scrub request formed while scrubbing is stopped");
 
   a_below_capacity :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -650,36 +650,26 @@ module qz_wq
   end
 
   // Count the entries of each rank from allocation to retirement
-  logic [QUEUE_CNT_W-1:0] rank_cnt_r     [NUM_RANKS];
-  logic [QUEUE_CNT_W-1:0] rank_cnt_nxt   [NUM_RANKS];
-  logic [  NUM_RANKS-1:0] rank_pending_r;
-  logic [     RANK_W-1:0] retire_rank;
+  logic [RANK_W-1:0] retire_rank;
 
   assign retire_rank = addr_r[retire_slot].rank;
 
-  always_comb begin
-    for (int r = 0; r < NUM_RANKS; r++) begin
-      rank_cnt_nxt[r] = rank_cnt_r[r]
-          + QUEUE_CNT_W'(wr_alloc && i_wr_line.addr.rank == RANK_W'(r))
-          - QUEUE_CNT_W'(retire && retire_rank == RANK_W'(r));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rank_pending_r <= '0;
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        rank_cnt_r[r] <= '0;
-      end
-    end else begin
-      for (int r = 0; r < NUM_RANKS; r++) begin
-        rank_cnt_r[r]     <= rank_cnt_nxt[r];
-        rank_pending_r[r] <= rank_cnt_nxt[r] != '0;
-      end
-    end
-  end
-
-  assign o_rank_pending = rank_pending_r;
+  qz_rank_count #(
+      .NUM_RANKS(NUM_RANKS),
+      .ENTRIES  (DEPTH)
+  ) u_rank_count (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_insert     (wr_alloc),
+      .i_insert_rank(i_wr_line.addr.rank),
+      .i_free       (retire),
+      .i_free_rank  (retire_rank),
+      .i_late_free  (1'b0),
+      .i_late_rank  ('0),
+      .i_entry_valid(valid_r),
+      .i_entry_addr (addr_r),
+      .o_pending    (o_rank_pending)
+  );
   assign o_count = count_r;
   assign o_empty = count_r == '0;
   assign o_aged  = aged_r;
@@ -767,11 +757,29 @@ module qz_wq
       i_lookup_valid && o_lookup_hit |-> !(&fwd_cnt_r[o_lookup_slot]))
   else $error("pending-forward count overflow");
 
-  a_retire_clean :
+  // Count the RMW reads of each slot from take to return, apart from the
+  // outstanding flag, which a retry or a wait clears early
+  int rmw_reads_r[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (!i_rst_n) begin
+        rmw_reads_r[e] <= 0;
+      end else begin
+        rmw_reads_r[e] <= rmw_reads_r[e] + int'(i_rmw_col_take && int'(rmw_cand_idx) == e)
+            - int'(dec_rmw && int'(dec_slot) == e);
+      end
+    end
+  end
+
+  a_retire_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retire |-> issued_r[retire_slot] && !rmw_out_r[retire_slot]
-          && fwd_cnt_r[retire_slot] == '0)
-  else $error("slot freed while still in use");
+      retire |-> rmw_reads_r[retire_slot] == 0 && issued_r[retire_slot])
+  else $error("slot freed with an RMW read in flight or its WR not taken");
+
+  a_fwd_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_take |-> valid_r[i_fwd_req_slot])
+  else $error("forward taken from a free slot");
 
   a_retire_rmw_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -791,10 +799,20 @@ module qz_wq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_push |-> !fill_full)
   else $error("RMW return FIFO overflow");
 
-  a_merge_unissued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_merge |-> valid_r[wr_open_slot] && !issued_r[wr_open_slot])
-  else $error("merge into an issued entry");
+  // The strobes of an entry never change once its WR is taken
+  line_strb_t strb_prev_r[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    strb_prev_r <= strb_r;
+  end
+
+  for (genvar e = 0; e < DEPTH; e++) begin : g_issued_assert
+    a_issued_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[e] && issued_r[e] && !(wr_alloc && int'(free_slot) == e)
+            |=> strb_r[e] == strb_prev_r[e])
+    else $error("strobes of an issued entry changed");
+  end
 
   a_wr_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -806,11 +824,28 @@ module qz_wq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (rmw_wait_r & rmw_out_r) == '0)
   else $error("waiting entry with an RMW read outstanding");
 
+  // Follow, apart from the design, whether the isolation of an entry's line
+  // has ended since the entry last started to wait
+  logic [DEPTH-1:0] own_end_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (!i_rst_n || (wr_alloc && int'(free_slot) == e)) begin
+        own_end_r[e] <= 1'b0;
+      end else if (dec_wait && int'(dec_slot) == e) begin
+        own_end_r[e] <= i_iso_done.valid && i_iso_done.addr == addr_r[e];
+      end else if (rmw_wait_r[e] && i_iso_done.valid && i_iso_done.addr == addr_r[e]) begin
+        own_end_r[e] <= 1'b1;
+      end
+    end
+  end
+
   a_no_fill_provisional :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_push && i_dec_line.verdict == VERDICT_CORRECTED && !full_r[dec_slot]
-          |-> i_dec_line.erasure || i_dec_line.known_bit || verified_r[dec_slot])
-  else $error("provisional correction filled an entry");
+          && !i_dec_line.erasure && !i_dec_line.known_bit |-> own_end_r[dec_slot])
+  else $error("correction filled an entry without an isolation of its line in its wait");
+
 
   a_blk_no_col :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

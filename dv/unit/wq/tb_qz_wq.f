@@ -9,6 +9,7 @@ rtl/qz_blk_hit.sv
 rtl/qz_queue_cand.sv
 rtl/qz_iso_req_reg.sv
 rtl/qz_iso_wait.sv
+rtl/qz_rank_count.sv
 rtl/qz_wq_merge.sv
 rtl/qz_wq_pick.sv
 rtl/qz_wq.sv
