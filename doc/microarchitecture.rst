@@ -439,6 +439,32 @@ stored-poisoned, or uncorrectable twice after an isolation of its line, fills
 the entry poisoned. The command picks of the write queue (eligibility, age
 matrix and candidate registers) are split into ``qz_wq_pick``.
 
+The queues and the scrubber share these modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Used by
+     - Holds
+   * - ``qz_queue_cand``
+     - ``qz_rq``, ``qz_wq_pick``
+     - One registered candidate with its one-hot copy, and its check against
+       the entry flags and the bank table in the next cycle
+   * - ``qz_blk_hit``
+     - ``qz_rq``, ``qz_wq``
+     - The blocked-line flag of every entry
+   * - ``qz_iso_req_reg``
+     - ``qz_rq``, ``qz_wq``, ``qz_scrub``
+     - The isolation request register
+   * - ``qz_iso_wait``
+     - ``qz_rq``, ``qz_wq``, ``qz_scrub``
+     - The refused bits, the register's entry index and the release of
+       waiting entries
+   * - ``qz_rank_count``
+     - ``qz_rq``, ``qz_wq``
+     - The per-rank counts and ``rank_pending``
+
 PHY interface
 -------------
 
