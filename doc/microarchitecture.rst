@@ -379,10 +379,10 @@ entry leaves its wait. A new wait sets the refused bit when the register is
 busy, and when a read-queue entry waits after an uncorrectable pair, which
 sends no request, and clears it otherwise. The bit is also set when the
 recovery engine raises ``iso_req_refused`` with its ready while the register
-holds the entry's request, and it is cleared when the entry leaves the wait. ``blk`` removes entries of the
-blocked line from the column picks one cycle after it appears, and the
-scheduler refuses a host column request on the blocked line in the first
-cycle, so the block is exact. A read-queue entry counts its waits for the rule
+holds the entry's request, and it is cleared when the entry leaves the wait.
+``blk`` removes entries of the blocked line from the column picks one cycle
+after it appears, and the scheduler refuses a host column request on the
+blocked line in the first cycle, so the block is exact. A read-queue entry counts its waits for the rule
 that a third uncorrectable pair returns poison.
 
 A waiting entry becomes a first read again in the cycle after one of these:
@@ -410,13 +410,13 @@ A waiting entry becomes a first read again in the cycle after one of these:
 The last row is a safeguard that never releases an entry while every refusal
 is reported, because the end of an accepted request's isolation comes before
 ``iso_busy`` falls. It keeps an entry from waiting forever if a request is
-lost, as happens while ``iso_req_refused`` is held low.
+ever dropped without ``iso_req_refused``.
 
 Only the waiting entries take the verified bit, so it always means that an
 isolation of the line ended after the read was issued. An entry that decides
 to wait in a cycle in which one of the first three events would release it
-would miss the event, so it is read again at once instead, with its verified bit set on a
-line match. Its request is still sent. An ``iso_done`` of another line in that
+would miss the event, so it is read again at once instead, with its verified
+bit set on a line match. Its request is still sent. An ``iso_done`` of another line in that
 cycle does not release an entry whose request goes to the register, because
 its own isolation is still to come. A request that is still in the register
 when the isolation of its line ends leaves its entry released by the line
