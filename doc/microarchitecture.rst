@@ -434,9 +434,10 @@ starvation, but they keep the queue from being empty.
 The write queue judges an RMW line when it returns, against the entry's
 strobes at the start of that cycle. A retry or a wait clears the outstanding
 read at once, and a fill passes the fill buffer as before, where it is dropped
-if a host write has made the entry full meanwhile. A line that is
-stored-poisoned, or uncorrectable twice after an isolation of its line, fills
-the entry poisoned. The command picks of the write queue (eligibility, age
+if a host write has made the entry full meanwhile. A host write can also make
+a waiting entry full, so its WR issues without the old line, and the entry
+leaves its wait when it retires. A line that is stored-poisoned, or
+uncorrectable twice after an isolation of its line, fills the entry poisoned. The command picks of the write queue (eligibility, age
 matrix and candidate registers) are split into ``qz_wq_pick``.
 
 The queues and the scrubber share these modules:

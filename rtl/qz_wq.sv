@@ -129,6 +129,7 @@ module qz_wq
   logic       [      DEPTH-1:0] verified_nxt;
   logic       [      DEPTH-1:0] blk_hit_r;
   logic       [      DEPTH-1:0] release_hit;
+  logic       [      DEPTH-1:0] wait_freed;
   logic       [      DEPTH-1:0] line_hit;
   logic       [      DEPTH-1:0] poison_r;
   logic       [      DEPTH-1:0] poison_nxt;
@@ -334,7 +335,7 @@ module qz_wq
       .i_rst_n         (i_rst_n),
       .i_entry_addr    (addr_r),
       .i_waiting       (rmw_wait_r),
-      .i_leave         ('0),
+      .i_leave         (wait_freed),
       .i_wait          (dec_wait),
       .i_wait_idx      (dec_slot),
       .i_wait_refused  (!iso_req_free),
@@ -444,6 +445,10 @@ module qz_wq
   assign retire      = |freeable;
   assign retire_slot = lowest(freeable);
 
+  // A host write can complete a waiting entry, which then retires and ends
+  // its wait
+  assign wait_freed  = retire ? rmw_wait_r & (DEPTH'(1) << retire_slot) : '0;
+
   // Next entry state
   always_comb begin
     valid_nxt     = valid_r;
@@ -468,7 +473,8 @@ module qz_wq
     end
 
     if (retire) begin
-      valid_nxt[retire_slot] = 1'b0;
+      valid_nxt[retire_slot]    = 1'b0;
+      rmw_wait_nxt[retire_slot] = 1'b0;
     end
 
     // Open a new entry, which becomes the newest of its line
