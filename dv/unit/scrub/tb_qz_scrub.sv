@@ -507,6 +507,7 @@ module tb_qz_scrub;
     bit was_waiting[NUM_RANKS];
     bit stranded;
     bit taken;
+    int owner;
     cycle++;
     if (rst_n) begin
       check_outputs();
@@ -532,6 +533,7 @@ module tb_qz_scrub;
       for (int r = 0; r < NUM_RANKS; r++) was_waiting[r] = state[r] == WAIT;
       stranded = !iso_busy && !req_valid;
       taken    = iso_req_valid && iso_req_ready && req_valid;
+      owner    = req_owner;
       if (taken) begin
         req_valid = 1'b0;
         if (iso_req_refused) begin
@@ -545,7 +547,7 @@ module tb_qz_scrub;
         model_return(int'(dec_line.rank), dec_line.verdict, dec_line.erasure);
       end
       model_interval(idle);
-      model_waits(was_waiting, stranded, taken, iso_req_refused, req_owner);
+      model_waits(was_waiting, stranded, taken, iso_req_refused, owner);
     end
   end
 

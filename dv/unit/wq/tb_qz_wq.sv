@@ -1792,7 +1792,9 @@ module tb_qz_wq;
     dram_addr_t line_c;
     dram_addr_t line_d;
     dram_addr_t line_e;
+    dram_addr_t line_f;
     entry_c entry;
+    entry_c other;
     begin_test("RMW reads that wait for isolations", 20000);
     quiet();
     pool.delete();
@@ -1801,6 +1803,7 @@ module tb_qz_wq;
     line_c        = make_addr(0, 5, 3, 'h1a2, 5);
     line_d        = make_addr(1, 6, 0, 'h1a3, 6);
     line_e        = make_addr(0, 7, 1, 'h1a4, 7);
+    line_f        = make_addr(1, 2, 3, 'h1a5, 2);
     tb_write_mode = 1'b0;
     hold_rmw      = 1'b1;
     p_rmw_take    = 100;
@@ -1845,12 +1848,22 @@ module tb_qz_wq;
     iso_min = 10;
     iso_max = 30;
 
+    // Another line's request finds the register taken and is refused at once
+    wr_q.push_back(make_req(line_f, byte_strb(6), cycle));
+    wait_written();
+    other = open_entry(line_f);
+    release_return(other, VERDICT_CORRECTED, 1'b0);
+    record(other.rmw_wait && other.refused && req_valid && req_addr == line_a,
+           "request behind a taken register not refused");
+
     // Its own isolation verifies it, and the next correction fills the entry
     p_iso_ready = 100;
     wait_isolations();
     record(entry.verified, "RMW read not verified by its own isolation");
     release_return(entry, VERDICT_CORRECTED, 1'b0);
     record(entry.filled && !entry.rmw_poison, "verified correction did not fill");
+    release_return(other, VERDICT_CORRECTED, 1'b1);
+    record(other.filled && !other.rmw_wait, "refused RMW read not read again at the next end");
 
     // Uncorrectable twice waits; after its isolation it stores poison
     $display("[%0d]   uncorrectable RMW read before and after its isolation", cycle);
