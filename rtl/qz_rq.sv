@@ -3,7 +3,8 @@
 module qz_rq
   import qz_pkg::*;
 #(
-    parameter int SKID_DEPTH = 2
+    parameter int SKID_DEPTH = 2,
+    parameter int NUM_RANKS  = 2
 ) (
     input logic       i_clk,
     input logic       i_rst_n,
@@ -55,6 +56,7 @@ module qz_rq
     output logic [ QUEUE_CNT_W-1:0] o_dram_pending,
     output logic                    o_starved,
     output logic                    o_empty,
+    output logic [   NUM_RANKS-1:0] o_rank_pending,
 
     // Decoded lines and the read return
     input  logic      i_dec_valid,
@@ -69,8 +71,10 @@ module qz_rq
     input  logic        i_iso_busy,
     output logic        o_iso_req_valid,
     input  logic        i_iso_req_ready,
+    input  logic        i_iso_req_refused,
     output iso_req_t    o_iso_req,
     input  line_bcast_t i_iso_done,
+    input  mark_set_t   i_mark_set,
     input  line_bcast_t i_blk,
     input  logic        i_drain
 );
@@ -116,8 +120,8 @@ module qz_rq
   logic       [      DEPTH-1:0]            verified_r;
   logic       [      DEPTH-1:0]            verified_nxt;
   logic       [      DEPTH-1:0]            blk_hit_r;
-  logic       [      DEPTH-1:0]            blk_hit_nxt;
-  logic       [      DEPTH-1:0]            done_hit;
+  logic       [      DEPTH-1:0]            release_hit;
+  logic       [      DEPTH-1:0]            line_hit;
   logic       [    WAITS_W-1:0]            waits_r         [DEPTH];
   logic       [    WAITS_W-1:0]            waits_nxt       [DEPTH];
   wait_t                                   wait_r          [DEPTH];
@@ -140,17 +144,18 @@ module qz_rq
   // Picks and candidates
   logic       [      PICKS-1:0][DEPTH-1:0] pick_req;
   logic       [      PICKS-1:0][DEPTH-1:0] pick_grant;
-  tag_t                                    col_pick;
-  tag_t                                    row_pick;
   tag_t                                    fwd_pick;
-  col_cand_t                               col_cand_r;
-  col_cand_t                               col_cand_nxt;
-  row_cand_t                               row_cand_r;
-  row_cand_t                               row_cand_nxt;
+  logic                                    col_valid;
+  tag_t                                    col_idx;
+  dram_addr_t                              col_addr;
+  logic                                    col_urgent;
   logic       [      DEPTH-1:0]            col_sel_r;
-  logic       [      DEPTH-1:0]            col_sel_nxt;
+  logic                                    row_valid;
+  tag_t                                    row_idx;
+  dram_addr_t                              row_addr;
+  logic                                    row_urgent;
+  logic                                    row_pre;
   logic       [      DEPTH-1:0]            row_sel_r;
-  logic       [      DEPTH-1:0]            row_sel_nxt;
 
   // Forward requests and their skid buffer
   logic                                    req_valid_r;
@@ -177,6 +182,8 @@ module qz_rq
   logic                                    dec_pair_wait;
   logic                                    dec_wait;
   logic                                    dec_again;
+  logic                                    dec_again_verified;
+  logic                                    dec_refused;
   logic                                    dec_ask;
   logic                                    dec_deliver;
   logic                                    ret_valid_nxt;
@@ -185,14 +192,12 @@ module qz_rq
   rd_ret_t                                 ret_r;
 
   // Isolation requests
-  logic                                    iso_req_valid_r;
-  iso_req_t                                iso_req_r;
   logic                                    iso_req_free;
+  iso_req_t                                iso_line;
   logic                                    iso_load;
 
   // Status
   logic       [QUEUE_CNT_W-1:0]            dram_pending_r;
-  logic       [QUEUE_CNT_W-1:0]            waiting_cnt_r;
   logic                                    starved_r;
 
   // The reorder buffer hands out a tag only when its slot is free
@@ -210,28 +215,21 @@ module qz_rq
       hit_eff[e]     = row_hit[e] && bank_open[e];
       urgent[e]      = wait_r[e] > i_sched_cfg.starve_cap;
       hit_pending[e] = pending_r[e] && hit_eff[e];
-      done_hit[e]    = i_iso_done.valid && addr_r[e] == i_iso_done.addr;
     end
   end
 
-  // Mark entries of the blocked line a cycle after the block appears; the
-  // scheduler refuses their RD exactly in the first cycle
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      blk_hit_nxt[e] = i_blk.valid && addr_r[e] == i_blk.addr;
-    end
-    if (insert) begin
-      blk_hit_nxt[insert_tag] = i_blk.valid && i_rd_line.addr == i_blk.addr;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      blk_hit_r <= '0;
-    end else begin
-      blk_hit_r <= blk_hit_nxt;
-    end
-  end
+  qz_blk_hit #(
+      .ENTRIES(DEPTH)
+  ) u_blk_hit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_entry_addr (addr_r),
+      .i_alloc_valid(insert),
+      .i_alloc_idx  (insert_tag),
+      .i_alloc_addr (i_rd_line.addr),
+      .i_blk        (i_blk),
+      .o_blk_hit    (blk_hit_r)
+  );
 
   qz_row_hit #(
       .ENTRIES(DEPTH)
@@ -273,81 +271,71 @@ module qz_rq
       .o_grant      (pick_grant)
   );
 
-  assign col_pick = encode(pick_grant[PICK_COL]);
-  assign row_pick = encode(pick_grant[PICK_ROW]);
   assign fwd_pick = encode(pick_grant[PICK_FWD]);
 
-  // Register the DRAM picks. The pick after a column command often finds
-  // nothing, because that command still blocks every bank in the cycle of the
-  // pick; an untaken candidate is then kept, so it can go a cycle later.
-  always_comb begin
-    col_cand_nxt = '0;
-    row_cand_nxt = '0;
-    col_sel_nxt  = '0;
-    row_sel_nxt  = '0;
-    if (o_rd_col_cand.valid && !i_rd_col_take) begin
-      col_cand_nxt = col_cand_r;
-      col_sel_nxt  = col_sel_r;
-    end
-    if (o_rd_row_cand.valid && !i_rd_row_take) begin
-      row_cand_nxt = row_cand_r;
-      row_sel_nxt  = row_sel_r;
-    end
-    if (|pick_grant[PICK_COL]) begin
-      col_cand_nxt.valid = 1'b1;
-      col_cand_nxt.idx   = col_pick;
-      col_cand_nxt.addr  = addr_r[col_pick];
-      col_sel_nxt        = pick_grant[PICK_COL];
-    end
-    if (|pick_grant[PICK_ROW]) begin
-      row_cand_nxt.valid = 1'b1;
-      row_cand_nxt.cmd   = bank_open[row_pick] ? ROW_PRE : ROW_ACT;
-      row_cand_nxt.idx   = row_pick;
-      row_cand_nxt.addr  = addr_r[row_pick];
-      row_sel_nxt        = pick_grant[PICK_ROW];
-    end
-  end
+  // Register the DRAM picks and check them again in the next cycle
+  qz_queue_cand #(
+      .ENTRIES(DEPTH),
+      .ROW    (1'b0)
+  ) u_col_cand (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_grant       (pick_grant[PICK_COL]),
+      .i_entry_addr  (addr_r),
+      .i_entry_open  (bank_open),
+      .i_entry_live  (pending_r),
+      .i_ready       (pending_r & row_hit & ~blk_hit_r),
+      .i_urgent      (urgent),
+      .i_row_hit     (row_hit),
+      .i_enable      (!i_drain),
+      .i_bank_state  (i_bank_state),
+      .i_take        (i_rd_col_take),
+      .o_valid       (col_valid),
+      .o_idx         (col_idx),
+      .o_addr        (col_addr),
+      .o_urgent      (col_urgent),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_open_at_pick(),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_sel         (col_sel_r)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      col_cand_r <= '0;
-      row_cand_r <= '0;
-      col_sel_r  <= '0;
-      row_sel_r  <= '0;
-    end else begin
-      col_cand_r <= col_cand_nxt;
-      row_cand_r <= row_cand_nxt;
-      col_sel_r  <= col_sel_nxt;
-      row_sel_r  <= row_sel_nxt;
-    end
-  end
-
-  // Withdraw a candidate that a row command has overtaken, and give its urgency now
-  // The bank state is looked up with the address held in the candidate, which
-  // is the entry's own address while the entry is pending. This keeps the
-  // per-entry bank lookups off the path into the scheduler. The entry flags
-  // are read through a one-hot copy of the index, which fans out far less
-  // than the binary index.
-  logic col_cand_open;
-  logic row_cand_open;
-
-  assign col_cand_open = i_bank_state[{
-    col_cand_r.addr.rank, col_cand_r.addr.bg, col_cand_r.addr.bank
-  }].open;
-  assign row_cand_open = i_bank_state[{
-    row_cand_r.addr.rank, row_cand_r.addr.bg, row_cand_r.addr.bank
-  }].open;
+  qz_queue_cand #(
+      .ENTRIES(DEPTH),
+      .ROW    (1'b1)
+  ) u_row_cand (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_grant       (pick_grant[PICK_ROW]),
+      .i_entry_addr  (addr_r),
+      .i_entry_open  (bank_open),
+      .i_entry_live  (pending_r),
+      .i_ready       (pending_r),
+      .i_urgent      (urgent),
+      .i_row_hit     (row_hit),
+      .i_enable      (!i_drain),
+      .i_bank_state  (i_bank_state),
+      .i_take        (i_rd_row_take),
+      .o_valid       (row_valid),
+      .o_idx         (row_idx),
+      .o_addr        (row_addr),
+      .o_urgent      (row_urgent),
+      .o_open_at_pick(row_pre),
+      .o_sel         (row_sel_r)
+  );
 
   always_comb begin
-    o_rd_col_cand = col_cand_r;
-    o_rd_col_cand.valid = |(col_sel_r & pending_r & row_hit & ~blk_hit_r) && col_cand_open
-        && !i_drain;
-    o_rd_col_cand.urgent = |(col_sel_r & urgent);
-    o_rd_row_cand = row_cand_r;
-    o_rd_row_cand.valid = |(row_sel_r & pending_r) && !i_drain
-        && !(|(row_sel_r & row_hit) && row_cand_open)
-        && (row_cand_r.cmd == ROW_PRE) == row_cand_open;
-    o_rd_row_cand.urgent = |(row_sel_r & urgent);
+    o_rd_col_cand        = '0;
+    o_rd_col_cand.valid  = col_valid;
+    o_rd_col_cand.idx    = col_idx;
+    o_rd_col_cand.addr   = col_addr;
+    o_rd_col_cand.urgent = col_urgent;
+    o_rd_row_cand        = '0;
+    o_rd_row_cand.valid  = row_valid;
+    o_rd_row_cand.cmd    = row_pre ? ROW_PRE : ROW_ACT;
+    o_rd_row_cand.idx    = row_idx;
+    o_rd_row_cand.addr   = row_addr;
+    o_rd_row_cand.urgent = row_urgent;
   end
 
   // Treat a forwarded line that holds the poison signature as poison, as the
@@ -415,32 +403,57 @@ module qz_rq
   assign dec_ask = dec_provisional || (dec_pair && !i_iso_busy);
   assign dec_deliver = dec_host && !dec_retry && !dec_wait;
 
-  // A wait that starts in the cycle of an isolation end would miss it, so the
-  // entry is read again at once
-  assign dec_again = dec_wait && i_iso_done.valid;
-
-  // Load the request register only when it is free; a refused read still waits
-  assign iso_req_free = !iso_req_valid_r || i_iso_req_ready;
+  // Load the request register only when it is free; a refused read still
+  // waits. A free register may take any host line's address, valid or not.
   assign iso_load = dec_ask && iso_req_free;
+  assign iso_line = '{addr: addr_r[dec_tag], src: ISO_SRC_HOST};
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      iso_req_valid_r <= 1'b0;
-    end else if (iso_req_free) begin
-      iso_req_valid_r <= iso_load;
-    end
-  end
+  // A pair that waits sends no request, so it counts as refused
+  assign dec_refused = dec_pair_wait || !iso_req_free;
 
-  // A free register may take any host line's address, valid or not
-  always_ff @(posedge i_clk) begin
-    if (iso_req_free && dec_host) begin
-      iso_req_r.addr <= addr_r[dec_tag];
-      iso_req_r.src  <= ISO_SRC_HOST;
-    end
-  end
+  // Release waiting entries on their own line's end, a mark of their rank, or
+  // any end once refused; a wait that starts in the cycle of such an event
+  // would miss it, so the entry is read again at once
+  qz_iso_wait #(
+      .ENTRIES(DEPTH)
+  ) u_iso_wait (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_entry_addr    (addr_r),
+      .i_waiting       (waiting_r),
+      .i_leave         ('0),
+      .i_wait          (dec_wait),
+      .i_wait_idx      (dec_tag),
+      .i_wait_refused  (dec_refused),
+      .i_req_load      (iso_load),
+      .i_req_valid     (o_iso_req_valid),
+      .i_req_ready     (i_iso_req_ready),
+      .i_req_refused   (i_iso_req_refused),
+      .i_iso_busy      (i_iso_busy),
+      .i_iso_done      (i_iso_done),
+      .i_mark_set      (i_mark_set),
+      .o_release       (release_hit),
+      .o_line_hit      (line_hit),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_refused       (),
+      .o_owner         (),
+      .o_owner_valid   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_again         (dec_again),
+      .o_again_verified(dec_again_verified)
+  );
 
-  assign o_iso_req_valid = iso_req_valid_r;
-  assign o_iso_req       = iso_req_r;
+  qz_iso_req_reg u_iso_req (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_load   (iso_load),
+      .i_capture(dec_host),
+      .i_req    (iso_line),
+      .o_free   (iso_req_free),
+      .o_valid  (o_iso_req_valid),
+      .i_ready  (i_iso_req_ready),
+      .o_req    (o_iso_req)
+  );
 
   // Return the rest, with poison when still bad
 
@@ -524,23 +537,22 @@ module qz_rq
       retried_nxt[dec_tag] = 1'b1;
     end
 
-    // Make every waiting entry a first read at the end of an isolation, and
-    // verify those of its line
-    if (i_iso_done.valid) begin
-      pending_nxt |= waiting_r;
-      retried_nxt &= ~waiting_r;
-      verified_nxt |= waiting_r & done_hit;
-      waiting_nxt = '0;
-    end
+    // Make released entries first reads, and verify those of the ending line
+    pending_nxt |= release_hit;
+    retried_nxt &= ~release_hit;
+    verified_nxt |= release_hit & line_hit;
+    waiting_nxt &= ~release_hit;
 
     if (dec_wait) begin
       if (dec_pair_wait) begin
         waits_nxt[dec_tag] = waits_r[dec_tag] + 1'b1;
       end
+      // A new wait forgets an earlier verification, because only an end of
+      // its line within this wait may release a correction
+      verified_nxt[dec_tag] = dec_again && dec_again_verified;
       if (dec_again) begin
-        pending_nxt[dec_tag]  = 1'b1;
-        retried_nxt[dec_tag]  = 1'b0;
-        verified_nxt[dec_tag] = verified_r[dec_tag] || done_hit[dec_tag];
+        pending_nxt[dec_tag] = 1'b1;
+        retried_nxt[dec_tag] = 1'b0;
       end else begin
         waiting_nxt[dec_tag] = 1'b1;
       end
@@ -585,35 +597,56 @@ module qz_rq
     end
   end
 
-  // Count DRAM-bound and waiting entries; waiting ones are not DRAM-bound
+  // Count DRAM-bound entries; waiting ones are not DRAM-bound
   logic [QUEUE_CNT_W-1:0] released;
   logic [QUEUE_CNT_W-1:0] pending_base;
-  logic [QUEUE_CNT_W-1:0] waiting_base;
   logic                   dec_reread;
-  logic                   dec_hold;
 
-  assign released = i_iso_done.valid ? waiting_cnt_r : '0;
+  always_comb begin
+    released = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      released += QUEUE_CNT_W'(release_hit[e]);
+    end
+  end
 
   // Add the verdict last, as a select between two sums, because it arrives
   // late; a retry and a read at once exclude each other
   assign pending_base = dram_pending_r + QUEUE_CNT_W'(insert && !i_lookup_hit) + released
       - QUEUE_CNT_W'(i_rd_col_take);
-  assign waiting_base = waiting_cnt_r - released;
   assign dec_reread = dec_retry || dec_again;
-  assign dec_hold = dec_wait && !dec_again;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dram_pending_r <= '0;
-      waiting_cnt_r  <= '0;
       starved_r      <= 1'b0;
     end else begin
       dram_pending_r <= dec_reread ? pending_base + 1'b1 : pending_base;
-      waiting_cnt_r <= dec_hold ? waiting_base + 1'b1 : waiting_base;
       starved_r <= |(pending_r & urgent);
     end
   end
 
+  // Count the entries of each rank from insert to return; the verdict decides
+  // a DRAM line's return late
+  logic [RANK_W-1:0] skid_rank;
+
+  assign skid_rank = addr_r[skid_tag].rank;
+
+  qz_rank_count #(
+      .NUM_RANKS(NUM_RANKS),
+      .ENTRIES  (DEPTH)
+  ) u_rank_count (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_insert     (insert),
+      .i_insert_rank(i_rd_line.addr.rank),
+      .i_free       (skid_pop),
+      .i_free_rank  (skid_rank),
+      .i_late_free  (dec_deliver),
+      .i_late_rank  (i_dec_line.rank),
+      .i_entry_valid(valid_r),
+      .i_entry_addr (addr_r),
+      .o_pending    (o_rank_pending)
+  );
   assign o_dram_pending = dram_pending_r;
   assign o_starved      = starved_r;
   assign o_empty        = !(|valid_r) && !ret_valid_r;
@@ -651,12 +684,6 @@ module qz_rq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_row_take |-> o_rd_row_cand.valid)
   else $error("row take without a candidate");
 
-  a_sel_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      col_sel_r == (col_cand_r.valid ? DEPTH'(1) << col_cand_r.idx : '0)
-          && row_sel_r == (row_cand_r.valid ? DEPTH'(1) << row_cand_r.idx : '0))
-  else $error("one-hot copy of a candidate index differs from the index");
-
   // Skid buffer
   a_skid_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fwd_ret_valid |-> !skid_full)
@@ -666,10 +693,11 @@ module qz_rq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r <= SKID_FULL)
   else $error("more forwards in flight than skid places");
 
-  a_fwd_load_ok :
+  a_fwd_req_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fwd_load |-> i_fwd_ok[fwd_slot_r[fwd_pick]])
-  else $error("forward requested before its slot is ready");
+      o_fwd_req_valid |-> valid_r[o_fwd_req_tag] && fwd_r[o_fwd_req_tag]
+          && o_fwd_req_slot == fwd_slot_r[o_fwd_req_tag])
+  else $error("forward request for another entry's slot");
 
   // Returns reach entries that wait for them
   a_fwd_ret_owner :
@@ -694,52 +722,47 @@ module qz_rq
   ))
   else $error("DRAM-bound count differs from the pending entries");
 
-  a_col_cand_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      col_cand_r.valid && pending_r[col_cand_r.idx] |-> col_cand_r.addr == addr_r[col_cand_r.idx])
-  else $error("column candidate address differs from its entry");
-
-  a_row_cand_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_cand_r.valid && pending_r[row_cand_r.idx] |-> row_cand_r.addr == addr_r[row_cand_r.idx])
-  else $error("row candidate address differs from its entry");
-
   a_pending_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pending_r & ~valid_r) == '0)
   else $error("pending flag on a free entry");
 
   // Waiting reads and isolation requests
-  a_waiting_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(waiting_cnt_r) == $countones(
-      waiting_r
-  ))
-  else $error("waiting count differs from the waiting entries");
-
   a_waiting_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (waiting_r & ~(valid_r & ~pending_r & ~fwd_r)) == '0)
   else $error("waiting flag on a free, pending or forwarded entry");
 
-  a_reread_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(dec_retry && dec_again))
-  else $error("retry and second read of one line in the same cycle");
-
   a_waits_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_host |-> waits_r[dec_tag] <= MAX_WAITS)
   else $error("read waited more than twice after uncorrectable pairs");
 
+  // Follow, apart from the design, whether the isolation of an entry's line
+  // has ended since the entry last started to wait
+  logic [DEPTH-1:0] own_end_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (!i_rst_n || (insert && int'(insert_tag) == e)) begin
+        own_end_r[e] <= 1'b0;
+      end else if (dec_wait && int'(dec_tag) == e) begin
+        own_end_r[e] <= i_iso_done.valid && i_iso_done.addr == addr_r[e];
+      end else if (waiting_r[e] && i_iso_done.valid && i_iso_done.addr == addr_r[e]) begin
+        own_end_r[e] <= 1'b1;
+      end
+    end
+  end
+
   a_no_release_provisional :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_deliver && i_dec_line.verdict == VERDICT_CORRECTED |-> i_dec_line.erasure
-          || i_dec_line.known_bit || verified_r[dec_tag])
-  else $error("provisional correction released");
+      dec_deliver && i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure
+          && !i_dec_line.known_bit |-> own_end_r[dec_tag])
+  else $error("correction released without an isolation of its line in its wait");
 
-  a_iso_req_hold :
+  a_dec_rank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_iso_req_valid && !i_iso_req_ready |=> o_iso_req_valid && $stable(
-      o_iso_req
-  ))
-  else $error("isolation request changed before it was taken");
+      dec_host |-> i_dec_line.rank == addr_r[dec_tag].rank)
+  else $error("decoded line of another rank than its entry");
+
 
   a_blk_no_rd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(

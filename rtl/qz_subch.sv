@@ -108,6 +108,8 @@ module qz_subch
   logic [QUEUE_CNT_W-1:0] wq_count;
   logic wq_aged;
   logic wq_empty;
+  logic [NUM_RANKS-1:0] rq_rank_pending;
+  logic [NUM_RANKS-1:0] wq_rank_pending;
 
   // Lookup and forward
   logic lookup_valid;
@@ -172,12 +174,9 @@ module qz_subch
   logic scrub_iso_valid;
   logic scrub_iso_ready;
   iso_req_t scrub_iso;
-  // Refused isolation requests, for the re-read rule of the queues
-  /* verilator lint_off UNUSEDSIGNAL */
   logic host_iso_refused;
   logic rmw_iso_refused;
   logic scrub_iso_refused;
-  /* verilator lint_on UNUSEDSIGNAL */
   line_bcast_t blk;
   line_bcast_t iso_done;
   logic iso_busy;
@@ -190,7 +189,9 @@ module qz_subch
   line_raw_t raw_line;
 
   // Read queue
-  qz_rq u_rq (
+  qz_rq #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_rq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_sched_cfg      (i_sched_cfg),
@@ -226,6 +227,7 @@ module qz_subch
       .o_dram_pending   (rq_dram_reads),
       .o_starved        (rq_starved),
       .o_empty          (rq_empty),
+      .o_rank_pending   (rq_rank_pending),
       .i_dec_valid      (dec_valid),
       .i_dec_line       (dec_line),
       .o_ret_valid      (o_ret_valid),
@@ -233,14 +235,18 @@ module qz_subch
       .i_iso_busy       (iso_busy),
       .o_iso_req_valid  (host_iso_valid),
       .i_iso_req_ready  (host_iso_ready),
+      .i_iso_req_refused(host_iso_refused),
       .o_iso_req        (host_iso),
       .i_iso_done       (iso_done),
+      .i_mark_set       (o_mark_set),
       .i_blk            (blk),
       .i_drain          (i_drain)
   );
 
   // Write queue
-  qz_wq u_wq (
+  qz_wq #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_wq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_sched_cfg      (i_sched_cfg),
@@ -284,10 +290,14 @@ module qz_subch
       .o_hit_any        (wq_hit_any),
       .o_hit_multi      (wq_hit_multi),
       .o_empty          (wq_empty),
+      .o_rank_pending   (wq_rank_pending),
+      .i_iso_busy       (iso_busy),
       .o_iso_req_valid  (rmw_iso_valid),
       .i_iso_req_ready  (rmw_iso_ready),
+      .i_iso_req_refused(rmw_iso_refused),
       .o_iso_req        (rmw_iso),
       .i_iso_done       (iso_done),
+      .i_mark_set       (o_mark_set),
       .i_blk            (blk)
   );
 
@@ -324,8 +334,8 @@ module qz_subch
       .i_rq_starved     (rq_starved),
       .i_wq_occupancy   (wq_count),
       .i_wq_aged        (wq_aged),
-      .i_rq_rank_pending({NUM_RANKS{!rq_empty}}),
-      .i_wq_rank_pending({NUM_RANKS{!wq_empty}}),
+      .i_rq_rank_pending(rq_rank_pending),
+      .i_wq_rank_pending(wq_rank_pending),
       .o_write_mode     (write_mode),
       .o_bank_state     (bank_state),
       .o_can_act        (can_act),
@@ -425,9 +435,13 @@ module qz_subch
       .i_scrub_col_take(scrub_col_take),
       .i_dec_valid     (dec_valid),
       .i_dec_line      (dec_line),
+      .i_iso_busy      (iso_busy),
       .o_iso_req_valid (scrub_iso_valid),
       .i_iso_req_ready (scrub_iso_ready),
+      .i_iso_req_refused(scrub_iso_refused),
       .o_iso_req       (scrub_iso),
+      .i_iso_done      (iso_done),
+      .i_mark_set      (o_mark_set),
       .i_blk           (blk),
       .o_pass          (scrub_pass)
   );

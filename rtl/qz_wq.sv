@@ -2,7 +2,9 @@
 
 module qz_wq
   import qz_pkg::*;
-(
+#(
+    parameter int NUM_RANKS = 2
+) (
     input logic       i_clk,
     input logic       i_rst_n,
     // Only the write-age cap is used here
@@ -68,12 +70,16 @@ module qz_wq
     output logic [NUM_BANK_IDX-1:0] o_hit_any,
     output logic [NUM_BANK_IDX-1:0] o_hit_multi,
     output logic                    o_empty,
+    output logic [   NUM_RANKS-1:0] o_rank_pending,
 
     // Isolations
+    input  logic        i_iso_busy,
     output logic        o_iso_req_valid,
     input  logic        i_iso_req_ready,
+    input  logic        i_iso_req_refused,
     output iso_req_t    o_iso_req,
     input  line_bcast_t i_iso_done,
+    input  mark_set_t   i_mark_set,
     input  line_bcast_t i_blk
 );
 
@@ -122,8 +128,9 @@ module qz_wq
   logic       [      DEPTH-1:0] verified_r;
   logic       [      DEPTH-1:0] verified_nxt;
   logic       [      DEPTH-1:0] blk_hit_r;
-  logic       [      DEPTH-1:0] blk_hit_nxt;
-  logic       [      DEPTH-1:0] done_hit;
+  logic       [      DEPTH-1:0] release_hit;
+  logic       [      DEPTH-1:0] wait_freed;
+  logic       [      DEPTH-1:0] line_hit;
   logic       [      DEPTH-1:0] poison_r;
   logic       [      DEPTH-1:0] poison_nxt;
   fwd_cnt_t                     fwd_cnt_r       [DEPTH];
@@ -135,7 +142,6 @@ module qz_wq
   line_strb_t                   strb_nxt        [DEPTH];
 
   // Per-entry conditions
-  logic       [      DEPTH-1:0] full;
   logic       [      DEPTH-1:0] full_r;
   logic       [      DEPTH-1:0] full_nxt;
   logic       [      DEPTH-1:0] merge_full;
@@ -180,9 +186,9 @@ module qz_wq
   logic                         dec_retry;
   logic                         dec_wait;
   logic                         dec_again;
-  logic                         iso_req_valid_r;
-  iso_req_t                     iso_req_r;
+  logic                         dec_again_verified;
   logic                         iso_req_free;
+  iso_req_t                     iso_line;
   logic                         iso_load;
 
   // RMW fills
@@ -216,7 +222,7 @@ module qz_wq
   logic                         aged_r;
 
   // Candidates
-  logic                         wr_cand_valid;
+  logic       [      DEPTH-1:0] wr_cand_sel;
   slot_t                        wr_cand_idx;
   slot_t                        rmw_cand_idx;
   logic       [      DEPTH-1:0] hit_pending;
@@ -225,36 +231,28 @@ module qz_wq
   always_comb begin
     for (int e = 0; e < DEPTH; e++) begin
       bank[e] = {addr_r[e].rank, addr_r[e].bg, addr_r[e].bank};
-      full[e] = full_r[e];
-      complete[e] = full[e] || filled_r[e];
+      complete[e] = full_r[e] || filled_r[e];
       needs_rmw[e] = valid_r[e] && !issued_r[e] && !complete[e] && !rmw_out_r[e] && !rmw_wait_r[e];
       aged[e] = wait_r[e] > i_sched_cfg.write_age_cap;
       fwd_pend[e] = fwd_cnt_r[e] != '0;
       bank_open[e] = i_bank_state[bank[e]].open;
       hit_eff[e] = row_hit[e] && bank_open[e];
       hit_pending[e] = valid_r[e] && !issued_r[e] && hit_eff[e];
-      done_hit[e] = i_iso_done.valid && addr_r[e] == i_iso_done.addr;
     end
   end
 
-  // Mark entries of the blocked line a cycle after the block appears; the
-  // scheduler refuses their column commands exactly in the first cycle
-  always_comb begin
-    for (int e = 0; e < DEPTH; e++) begin
-      blk_hit_nxt[e] = i_blk.valid && addr_r[e] == i_blk.addr;
-    end
-    if (wr_alloc) begin
-      blk_hit_nxt[free_slot] = i_blk.valid && i_wr_line.addr == i_blk.addr;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      blk_hit_r <= '0;
-    end else begin
-      blk_hit_r <= blk_hit_nxt;
-    end
-  end
+  qz_blk_hit #(
+      .ENTRIES(DEPTH)
+  ) u_blk_hit (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_entry_addr (addr_r),
+      .i_alloc_valid(wr_alloc),
+      .i_alloc_idx  (free_slot),
+      .i_alloc_addr (i_wr_line.addr),
+      .i_blk        (i_blk),
+      .o_blk_hit    (blk_hit_r)
+  );
 
   // Find the line's unissued entry
   always_comb begin
@@ -274,7 +272,7 @@ module qz_wq
   assign wr_merge_ok = wr_open_any && !wr_open_taken;
 
   // Accept a merge into a full queue only when no WR of that entry can issue now
-  assign room = has_free || (wr_open_any && !(wr_cand_valid && wr_cand_idx == wr_open_slot));
+  assign room = has_free || (wr_open_any && !(|(wr_cand_sel & wr_open_match)));
 
   // The decoder cannot wait, so pending fills go ahead of host writes
   assign o_wr_ready = i_rst_n && pipe_ready && !fill_valid && room;
@@ -306,36 +304,58 @@ module qz_wq
   assign dec_uncorr = i_dec_line.verdict == VERDICT_UNCORR;
   assign dec_provisional = i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure
       && !i_dec_line.known_bit;
-  assign dec_retry = dec_rmw && !full[dec_slot] && dec_uncorr && !rmw_retry_r[dec_slot];
-  assign dec_wait = dec_rmw && !full[dec_slot] && !verified_r[dec_slot]
+  assign dec_retry = dec_rmw && !full_r[dec_slot] && dec_uncorr && !rmw_retry_r[dec_slot];
+  assign dec_wait = dec_rmw && !full_r[dec_slot] && !verified_r[dec_slot]
       && (dec_provisional || (dec_uncorr && rmw_retry_r[dec_slot]));
   assign fill_push = dec_rmw && !dec_retry && !dec_wait;
 
-  // A wait that starts in the cycle of an isolation end would miss it, so the
-  // entry is read again at once
-  assign dec_again = dec_wait && i_iso_done.valid;
-
   // Load the request register only when it is free; a refused entry still waits
-  assign iso_req_free = !iso_req_valid_r || i_iso_req_ready;
   assign iso_load = dec_wait && iso_req_free;
+  assign iso_line = '{addr: addr_r[dec_slot], src: ISO_SRC_RMW};
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      iso_req_valid_r <= 1'b0;
-    end else if (iso_req_free) begin
-      iso_req_valid_r <= iso_load;
-    end
-  end
+  qz_iso_req_reg u_iso_req (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_load   (iso_load),
+      .i_capture(iso_load),
+      .i_req    (iso_line),
+      .o_free   (iso_req_free),
+      .o_valid  (o_iso_req_valid),
+      .i_ready  (i_iso_req_ready),
+      .o_req    (o_iso_req)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (iso_load) begin
-      iso_req_r.addr <= addr_r[dec_slot];
-      iso_req_r.src  <= ISO_SRC_RMW;
-    end
-  end
-
-  assign o_iso_req_valid = iso_req_valid_r;
-  assign o_iso_req       = iso_req_r;
+  // Release waiting entries on their own line's end, a mark of their rank, or
+  // any end once refused; a wait that starts in the cycle of such an event
+  // would miss it, so the entry is read again at once
+  qz_iso_wait #(
+      .ENTRIES(DEPTH)
+  ) u_iso_wait (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_entry_addr    (addr_r),
+      .i_waiting       (rmw_wait_r),
+      .i_leave         (wait_freed),
+      .i_wait          (dec_wait),
+      .i_wait_idx      (dec_slot),
+      .i_wait_refused  (!iso_req_free),
+      .i_req_load      (iso_load),
+      .i_req_valid     (o_iso_req_valid),
+      .i_req_ready     (i_iso_req_ready),
+      .i_req_refused   (i_iso_req_refused),
+      .i_iso_busy      (i_iso_busy),
+      .i_iso_done      (i_iso_done),
+      .i_mark_set      (i_mark_set),
+      .o_release       (release_hit),
+      .o_line_hit      (line_hit),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_refused       (),
+      .o_owner         (),
+      .o_owner_valid   (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_again         (dec_again),
+      .o_again_verified(dec_again_verified)
+  );
 
   // Queue fills; a stored-poisoned line or a verified uncorrectable one fills poisoned
   qz_fe_fifo #(
@@ -358,7 +378,7 @@ module qz_wq
 
   // Drop a fill for an entry that a host write made full
   assign fill_pop = fill_valid && pipe_ready;
-  assign fill_merge = !full[fill_slot];
+  assign fill_merge = !full_r[fill_slot];
 
   // Feed the merge pipeline; a new slot has nothing to read
   always_comb begin
@@ -425,6 +445,10 @@ module qz_wq
   assign retire      = |freeable;
   assign retire_slot = lowest(freeable);
 
+  // A host write can complete a waiting entry, which then retires and ends
+  // its wait
+  assign wait_freed  = retire ? rmw_wait_r & (DEPTH'(1) << retire_slot) : '0;
+
   // Next entry state
   always_comb begin
     valid_nxt     = valid_r;
@@ -449,7 +473,8 @@ module qz_wq
     end
 
     if (retire) begin
-      valid_nxt[retire_slot] = 1'b0;
+      valid_nxt[retire_slot]    = 1'b0;
+      rmw_wait_nxt[retire_slot] = 1'b0;
     end
 
     // Open a new entry, which becomes the newest of its line
@@ -497,19 +522,16 @@ module qz_wq
       rmw_retry_nxt[dec_slot] = 1'b1;
     end
 
-    // Make every waiting entry a first read at the end of an isolation, and
-    // verify those of its line
-    if (i_iso_done.valid) begin
-      rmw_retry_nxt &= ~rmw_wait_r;
-      verified_nxt |= rmw_wait_r & done_hit;
-      rmw_wait_nxt = '0;
-    end
+    // Make released entries first reads, and verify those of the ending line
+    rmw_retry_nxt &= ~release_hit;
+    verified_nxt |= release_hit & line_hit;
+    rmw_wait_nxt &= ~release_hit;
 
     if (dec_wait) begin
       rmw_out_nxt[dec_slot] = 1'b0;
       if (dec_again) begin
         rmw_retry_nxt[dec_slot] = 1'b0;
-        verified_nxt[dec_slot]  = done_hit[dec_slot];
+        verified_nxt[dec_slot]  = dec_again_verified;
       end else begin
         rmw_wait_nxt[dec_slot] = 1'b1;
       end
@@ -617,7 +639,7 @@ module qz_wq
       .i_rmw_col_take (i_rmw_col_take),
       .o_wq_row_cand  (o_wq_row_cand),
       .i_wq_row_take  (i_wq_row_take),
-      .o_wr_cand_valid(wr_cand_valid),
+      .o_wr_cand_sel  (wr_cand_sel),
       .o_wr_cand_idx  (wr_cand_idx),
       .o_rmw_cand_idx (rmw_cand_idx)
   );
@@ -633,6 +655,27 @@ module qz_wq
     end
   end
 
+  // Count the entries of each rank from allocation to retirement
+  logic [RANK_W-1:0] retire_rank;
+
+  assign retire_rank = addr_r[retire_slot].rank;
+
+  qz_rank_count #(
+      .NUM_RANKS(NUM_RANKS),
+      .ENTRIES  (DEPTH)
+  ) u_rank_count (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_insert     (wr_alloc),
+      .i_insert_rank(i_wr_line.addr.rank),
+      .i_free       (retire),
+      .i_free_rank  (retire_rank),
+      .i_late_free  (1'b0),
+      .i_late_rank  ('0),
+      .i_entry_valid(valid_r),
+      .i_entry_addr (addr_r),
+      .o_pending    (o_rank_pending)
+  );
   assign o_count = count_r;
   assign o_empty = count_r == '0;
   assign o_aged  = aged_r;
@@ -720,11 +763,29 @@ module qz_wq
       i_lookup_valid && o_lookup_hit |-> !(&fwd_cnt_r[o_lookup_slot]))
   else $error("pending-forward count overflow");
 
-  a_retire_clean :
+  // Count the RMW reads of each slot from take to return, apart from the
+  // outstanding flag, which a retry or a wait clears early
+  int rmw_reads_r[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (!i_rst_n) begin
+        rmw_reads_r[e] <= 0;
+      end else begin
+        rmw_reads_r[e] <= rmw_reads_r[e] + int'(i_rmw_col_take && int'(rmw_cand_idx) == e)
+            - int'(dec_rmw && int'(dec_slot) == e);
+      end
+    end
+  end
+
+  a_retire_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      retire |-> issued_r[retire_slot] && !rmw_out_r[retire_slot]
-          && fwd_cnt_r[retire_slot] == '0)
-  else $error("slot freed while still in use");
+      retire |-> rmw_reads_r[retire_slot] == 0 && issued_r[retire_slot])
+  else $error("slot freed with an RMW read in flight or its WR not taken");
+
+  a_fwd_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fwd_take |-> valid_r[i_fwd_req_slot])
+  else $error("forward taken from a free slot");
 
   a_retire_rmw_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -744,10 +805,20 @@ module qz_wq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_push |-> !fill_full)
   else $error("RMW return FIFO overflow");
 
-  a_merge_unissued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      wr_merge |-> valid_r[wr_open_slot] && !issued_r[wr_open_slot])
-  else $error("merge into an issued entry");
+  // The strobes of an entry never change once its WR is taken
+  line_strb_t strb_prev_r[DEPTH];
+
+  always_ff @(posedge i_clk) begin
+    strb_prev_r <= strb_r;
+  end
+
+  for (genvar e = 0; e < DEPTH; e++) begin : g_issued_assert
+    a_issued_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[e] && issued_r[e] && !(wr_alloc && int'(free_slot) == e)
+            |=> strb_r[e] == strb_prev_r[e])
+    else $error("strobes of an issued entry changed");
+  end
 
   a_wr_complete :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -755,22 +826,32 @@ module qz_wq
   else $error("WR of an incomplete or issued entry");
 
   // Waiting RMW reads and isolation requests
-  a_iso_req_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_iso_req_valid && !i_iso_req_ready |=> o_iso_req_valid && $stable(
-      o_iso_req
-  ))
-  else $error("isolation request changed before it was taken");
-
   a_wait_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (rmw_wait_r & rmw_out_r) == '0)
   else $error("waiting entry with an RMW read outstanding");
 
+  // Follow, apart from the design, whether the isolation of an entry's line
+  // has ended since the entry last started to wait
+  logic [DEPTH-1:0] own_end_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int e = 0; e < DEPTH; e++) begin
+      if (!i_rst_n || (wr_alloc && int'(free_slot) == e)) begin
+        own_end_r[e] <= 1'b0;
+      end else if (dec_wait && int'(dec_slot) == e) begin
+        own_end_r[e] <= i_iso_done.valid && i_iso_done.addr == addr_r[e];
+      end else if (rmw_wait_r[e] && i_iso_done.valid && i_iso_done.addr == addr_r[e]) begin
+        own_end_r[e] <= 1'b1;
+      end
+    end
+  end
+
   a_no_fill_provisional :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      fill_push && i_dec_line.verdict == VERDICT_CORRECTED && !full[dec_slot]
-          |-> i_dec_line.erasure || i_dec_line.known_bit || verified_r[dec_slot])
-  else $error("provisional correction filled an entry");
+      fill_push && i_dec_line.verdict == VERDICT_CORRECTED && !full_r[dec_slot]
+          && !i_dec_line.erasure && !i_dec_line.known_bit |-> own_end_r[dec_slot])
+  else $error("correction filled an entry without an isolation of its line in its wait");
+
 
   a_blk_no_col :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
