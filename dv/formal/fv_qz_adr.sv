@@ -11,7 +11,7 @@ module fv_qz_adr #(
     input logic                 i_cmd_sent,
     input logic                 i_fe_wr_idle,
     input logic [NUM_SUBCH-1:0] i_wq_empty,
-    input logic [NUM_SUBCH-1:0] i_phy_wr_idle,
+    input logic [NUM_SUBCH-1:0] i_phy_idle,
     input logic [NUM_SUBCH-1:0] i_rec_idle,
     input logic [NUM_SUBCH-1:0] i_rh_idle,
     input logic [NUM_SUBCH-1:0] i_sr_done
@@ -42,7 +42,7 @@ module fv_qz_adr #(
       .i_stop_accept(o_stop_accept),
       .i_fe_wr_idle,
       .i_wq_empty,
-      .i_phy_wr_idle,
+      .i_phy_idle,
       .i_rec_idle,
       .i_rh_idle,
       .i_sr_done,

@@ -10,7 +10,7 @@ bind qz_adr qz_adr_check #(
     .i_stop_accept(o_stop_accept),
     .i_fe_wr_idle (i_fe_wr_idle),
     .i_wq_empty   (i_wq_empty),
-    .i_phy_wr_idle(i_phy_wr_idle),
+    .i_phy_idle(i_phy_idle),
     .i_rec_idle   (i_rec_idle),
     .i_rh_idle    (i_rh_idle),
     .i_sr_done    (i_sr_done),

@@ -11,7 +11,7 @@ module qz_adr_check #(
     input logic                 i_stop_accept,
     input logic                 i_fe_wr_idle,
     input logic [NUM_SUBCH-1:0] i_wq_empty,
-    input logic [NUM_SUBCH-1:0] i_phy_wr_idle,
+    input logic [NUM_SUBCH-1:0] i_phy_idle,
     input logic [NUM_SUBCH-1:0] i_rec_idle,
     input logic [NUM_SUBCH-1:0] i_rh_idle,
     input logic [NUM_SUBCH-1:0] i_sr_done,
@@ -31,7 +31,7 @@ module qz_adr_check #(
   // Idle inputs of each subchannel
   always_comb begin
     for (int s = 0; s < NUM_SUBCH; s++) begin
-      idle[s] = i_fe_wr_idle && i_wq_empty[s] && i_phy_wr_idle[s] && i_rec_idle[s] && i_rh_idle[s];
+      idle[s] = i_fe_wr_idle && i_wq_empty[s] && i_phy_idle[s] && i_rec_idle[s] && i_rh_idle[s];
     end
   end
 
