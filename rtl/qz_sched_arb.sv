@@ -419,9 +419,14 @@ module qz_sched_arb
     end
   end
 
+  // Tie the owners of banks past the built ranks
   always_ff @(posedge i_clk) begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      if (own_set && (issue_bank == bank_idx_t'(b))) begin
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      if (b >= NUM_BANKS) begin
+        own_src_r[b] <= OWN_RD;
+        own_idx_r[b] <= '0;
+        own_age_r[b] <= '0;
+      end else if (own_set && (issue_bank == bank_idx_t'(b))) begin
         own_src_r[b] <= own_set_src;
         own_idx_r[b] <= own_set_idx;
         own_age_r[b] <= '0;
