@@ -131,16 +131,16 @@ package qz_pkg;
   } row_issue_t;
 
   typedef struct packed {
-    logic                  valid;
-    col_cmd_e              cmd;
-    logic                  ap;
-    logic                  raw;
-    logic [RANK_W-1:0]     rank;
-    logic [BG_W-1:0]       bg;
-    logic [BANK_W-1:0]     bank;
-    logic [COL_W-1:0]      col;
-    src_e                  src;
-    logic [WQ_IDX_W-1:0]   idx;
+    logic                valid;
+    col_cmd_e            cmd;
+    logic                ap;
+    logic                raw;
+    logic [RANK_W-1:0]   rank;
+    logic [BG_W-1:0]     bg;
+    logic [BANK_W-1:0]   bank;
+    logic [COL_W-1:0]    col;
+    src_e                src;
+    logic [WQ_IDX_W-1:0] idx;
   } col_issue_t;
 
   // Per-bank state seen by the queues
@@ -254,19 +254,19 @@ package qz_pkg;
   localparam int LOG_TYPE_W = 4;
 
   typedef enum logic [LOG_TYPE_W-1:0] {
-    LOG_NONE        = 4'd0,
-    LOG_CORRECTED   = 4'd1,
-    LOG_UNCORR      = 4'd2,
-    LOG_POISON_READ = 4'd3,
-    LOG_POISON_SET  = 4'd4,
-    LOG_STRAY_DATA  = 4'd5,
-    LOG_ISO_START   = 4'd6,
-    LOG_ISO_RESULT  = 4'd7,
-    LOG_DEV_MARKED  = 4'd8,
-    LOG_HARD_BIT    = 4'd9,
-    LOG_SCRUB_FIX   = 4'd10,
+    LOG_NONE         = 4'd0,
+    LOG_CORRECTED    = 4'd1,
+    LOG_UNCORR       = 4'd2,
+    LOG_POISON_READ  = 4'd3,
+    LOG_POISON_SET   = 4'd4,
+    LOG_STRAY_DATA   = 4'd5,
+    LOG_ISO_START    = 4'd6,
+    LOG_ISO_RESULT   = 4'd7,
+    LOG_DEV_MARKED   = 4'd8,
+    LOG_HARD_BIT     = 4'd9,
+    LOG_SCRUB_FIX    = 4'd10,
     LOG_SCRUB_POISON = 4'd11,
-    LOG_RH_SWEEP    = 4'd12
+    LOG_RH_SWEEP     = 4'd12
   } log_type_e;
 
   // Outcome of one isolation

@@ -175,7 +175,7 @@ module qz_rob
   end
 
   assign o_free_valid = free_valid_pad[NUM_SUBCH-1:0];
-  assign o_free_tag = free_tag_pad[NUM_SUBCH-1:0];
+  assign o_free_tag   = free_tag_pad[NUM_SUBCH-1:0];
 
   // Count output lines, queued and in flight. The third output entry lets a
   // single-ID stream run at one line per cycle from registered counts alone,
@@ -476,8 +476,7 @@ module qz_rob
   else $error("ID tail does not name a live entry of the ID");
 
   a_out_credit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_used <= (OUT_CNT_W + 1)'(OUT_DEPTH))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_used <= (OUT_CNT_W + 1)'(OUT_DEPTH))
   else $error("output FIFO overcommitted");
 
   a_out_count :
