@@ -276,6 +276,7 @@ module tb_qz_ecc;
   task automatic send_raw(raw_line_t beats);
     logic [BEATS_PER_LINE-1:0][BEAT_CHECK_BITS-1:0] checks;
     line_data_t data;
+    int unsigned gap;
     data   = raw_words(beats);
     checks = raw_checks(beats);
     enc_expected_q.push_back(beats[PHY_DATA_W-1:0]);
@@ -292,9 +293,16 @@ module tb_qz_ecc;
     enc_in_data   <= data[LINE_BITS-1:HALF_LINE_BITS];
     enc_in_check  <= checks[BEATS_PER_LINE-1:BEATS_PER_CYCLE];
     @(posedge clk);
-    enc_in_valid <= 1'b0;
-    enc_in_raw   <= 1'b0;
-    repeat (next_random() % 2) @(posedge clk);
+
+    // Leave valid high into the next line when there is no gap. Verilator's
+    // timing mode can apply two nonblocking writes of one signal in one step
+    // out of order, which dropped the next line.
+    gap = next_random() % 2;
+    if (gap != 0) begin
+      enc_in_valid <= 1'b0;
+      enc_in_raw   <= 1'b0;
+      repeat (gap) @(posedge clk);
+    end
   endtask
 
   // Compare decoder output with the model
