@@ -19,13 +19,13 @@ TB_JOBS ?= 4
 include dv/tb/tb.mk
 include dv/model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants model clean \
+.PHONY: all lint lint-verilator lint-slang lint-format elab test mutants model clean \
         test-hmatrix test-ecc test-phy-if test-recovery test-wq test-scrub test-sched test-rh test-top test-top-verilator tb-build-sim
 
 all: lint elab test
 
-# Lint each build with Verilator and slang
-lint: lint-verilator lint-slang
+# Lint each build with Verilator and slang, and check the layout of every RTL file
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	@$(foreach build,$(BUILDS),echo "lint: Verilator, $(build) build" && \
@@ -36,6 +36,18 @@ lint-slang:
 	@$(foreach build,$(BUILDS),echo "lint: slang, $(build) build" && \
 	  slang -q -f $(SIM_F) --top $(TOP) $(subst -G,-G ,$(PARAMS_$(build))) && ) \
 	  echo "lint: slang clean"
+
+lint-format:
+	@command -v verible-verilog-format >/dev/null || { echo "lint: no verible-verilog-format"; exit 1; }
+	@status=0; \
+	for file in rtl/*.sv rtl/models/*.sv; do \
+	  if ! verible-verilog-format --verify $$file >/dev/null 2>&1; then \
+	    echo "lint: $$file is not laid out as verible-verilog-format lays it out"; \
+	    verible-verilog-format $$file 2>&1 | diff $$file - | head -n 20; \
+	    status=1; \
+	  fi; \
+	done; \
+	[ $$status -eq 0 ] && echo "lint: every RTL file formatted"; exit $$status
 
 # Elaborate each build for synthesis
 elab:
