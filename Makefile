@@ -54,9 +54,14 @@ elab:
 	@$(foreach build,$(BUILDS),echo "elab: $(build) build" && \
 	  $(ELAB_CHECK) $(PARAMS_$(build)) -f $(RTL_F) && ) echo "elab: both builds clean"
 
-# Self-checking tests; dv/run_suite.sh runs the targets below and adds up their results
-test:
-	@dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-recovery test-wq test-scrub test-sched test-rh tb-selftest test-model test-top test-top-verilator
+# Self-checking tests; dv/run_suite.sh runs the targets below, SUITE_JOBS at a
+# time, and counts each unit testbench, proof, self-test and top-level run as
+# one test. The generated columns are made first because several targets share them.
+SUITE_JOBS ?= 1
+
+test: $(TB_GEN)
+	@SUITE_JOBS=$(SUITE_JOBS) dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-recovery test-wq \
+	  test-scrub test-sched test-rh tb-selftest test-model:2 test-top:runs test-top-verilator:runs
 
 # Parity-check matrix proof
 $(BUILD)/venv/done:
