@@ -1,0 +1,2 @@
+dv/cover/qz_cover.sv
+dv/cover/qz_cover_bind.sv

@@ -1,0 +1,234 @@
+// Cover checkers of the test plan
+
+// Isolation steps and results
+module qz_cover_recovery
+  import qz_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic [3:0] i_step,
+    input logic       i_log_valid,
+    input log_rec_t   i_log_rec
+);
+
+  localparam int STEPS = 10;
+  localparam int RESULTS = 6;
+
+  for (genvar step = 0; step < STEPS; step++) begin : g_step
+    c_step: cover property (@(posedge i_clk) i_rst_n && i_step == 4'(step));
+  end
+
+  for (genvar result = 0; result < RESULTS; result++) begin : g_result
+    c_result: cover property (@(posedge i_clk) i_rst_n && i_log_valid &&
+        i_log_rec.kind == LOG_ISO_RESULT && i_log_rec.result == iso_result_e'(result));
+  end
+
+  c_reset_isolating: cover property (@(posedge i_clk) $fell(i_rst_n) && i_step != '0);
+
+endmodule
+
+// Log record types
+module qz_cover_log
+  import qz_pkg::*;
+#(
+    parameter int LOG_INPUTS = 4
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic     [LOG_INPUTS-1:0] i_log_valid,
+    input log_rec_t [LOG_INPUTS-1:0] i_log_rec
+);
+
+  localparam int TYPES = 12;
+
+  logic [TYPES:1] seen;
+
+  always_comb begin
+    seen = '0;
+    for (int input_index = 0; input_index < LOG_INPUTS; input_index++) begin
+      for (int kind = 1; kind <= TYPES; kind++) begin
+        if (i_log_valid[input_index] && i_log_rec[input_index].kind == log_type_e'(kind)) begin
+          seen[kind] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar kind = 1; kind <= TYPES; kind++) begin : g_kind
+    c_record: cover property (@(posedge i_clk) i_rst_n && seen[kind]);
+  end
+
+endmodule
+
+// ADR special cases and reset around an ADR
+module qz_cover_adr (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_adr_req,
+    input logic i_enable,
+    input logic o_enable,
+    input logic i_wq_busy,
+    input logic i_unstarted,
+    input logic i_adr,
+    input logic o_drain,
+    input logic o_adr_done
+);
+
+  c_done_unstarted: cover property (@(posedge i_clk) i_rst_n && o_adr_done && i_unstarted);
+  c_enable_held: cover property (@(posedge i_clk) i_rst_n && i_adr_req && i_enable && !o_enable);
+  c_drain_disabled: cover property (@(posedge i_clk) i_rst_n && o_drain && !i_enable && i_wq_busy);
+  c_reset_in_adr: cover property (@(posedge i_clk) $fell(i_rst_n) && i_adr);
+  c_reset_in_drain: cover property (@(posedge i_clk) $fell(i_rst_n) && o_drain);
+  c_request_after_reset: cover property (@(posedge i_clk) $rose(i_rst_n) && i_adr_req);
+  c_reset_disabled: cover property (@(posedge i_clk) $fell(i_rst_n) && !i_enable);
+  c_reset_enabled: cover property (@(posedge i_clk) $fell(i_rst_n) && i_enable && !i_adr);
+
+endmodule
+
+// Power state of each rank
+module qz_cover_power #(
+    parameter int NUM_RANKS = 2
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic [NUM_RANKS-1:0][1:0] i_state
+);
+
+  localparam logic [1:0] AWAKE = 2'd0;
+  localparam logic [1:0] DOWN = 2'd1;
+  localparam logic [1:0] SR_ENTRY = 2'd2;
+  localparam logic [1:0] SR = 2'd3;
+
+  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
+    c_awake: cover property (@(posedge i_clk) i_rst_n && i_state[rank] == AWAKE);
+    c_down: cover property (@(posedge i_clk) i_rst_n && i_state[rank] == DOWN);
+    c_sr_entry: cover property (@(posedge i_clk) i_rst_n && i_state[rank] == SR_ENTRY);
+    c_sr: cover property (@(posedge i_clk) i_rst_n && i_state[rank] == SR);
+    c_reset_down: cover property (@(posedge i_clk) $fell(i_rst_n) && i_state[rank] == DOWN);
+    c_reset_sr: cover property (@(posedge i_clk) $fell(i_rst_n) && i_state[rank] == SR);
+  end
+
+endmodule
+
+// Arbitration winners of the row and column slots
+module qz_cover_arb #(
+    parameter int NUM_RANKS = 2
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic                 o_rd_col_take,
+    input logic                 o_rmw_col_take,
+    input logic                 o_wr_col_take,
+    input logic                 o_rec_col_take,
+    input logic                 o_scrub_col_take,
+    input logic                 o_rd_row_take,
+    input logic                 o_wq_row_take,
+    input logic                 o_rh_row_take,
+    input logic                 o_rec_row_take,
+    input logic                 o_scrub_row_take,
+    input logic [NUM_RANKS-1:0] o_ref_take,
+    input logic                 o_pwr_take
+);
+
+  c_col_read: cover property (@(posedge i_clk) i_rst_n && o_rd_col_take);
+  c_col_rmw: cover property (@(posedge i_clk) i_rst_n && o_rmw_col_take);
+  c_col_write: cover property (@(posedge i_clk) i_rst_n && o_wr_col_take);
+  c_col_recovery: cover property (@(posedge i_clk) i_rst_n && o_rec_col_take);
+  c_col_scrub: cover property (@(posedge i_clk) i_rst_n && o_scrub_col_take);
+  c_row_read: cover property (@(posedge i_clk) i_rst_n && o_rd_row_take);
+  c_row_write_queue: cover property (@(posedge i_clk) i_rst_n && o_wq_row_take);
+  c_row_tracker: cover property (@(posedge i_clk) i_rst_n && o_rh_row_take);
+  c_row_recovery: cover property (@(posedge i_clk) i_rst_n && o_rec_row_take);
+  c_row_scrub: cover property (@(posedge i_clk) i_rst_n && o_scrub_row_take);
+  c_row_refresh: cover property (@(posedge i_clk) i_rst_n && (|o_ref_take));
+  c_row_power: cover property (@(posedge i_clk) i_rst_n && o_pwr_take);
+
+endmodule
+
+// Refresh postponed to the limit and pulled in
+module qz_cover_refresh
+  import qz_pkg::*;
+(
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input logic     i_take,
+    input row_cmd_e o_req_cmd,
+    input logic     o_forced,
+    input logic     o_owed
+);
+
+  logic ref_taken;
+
+  assign ref_taken = i_take && (o_req_cmd == ROW_REFAB || o_req_cmd == ROW_REFSB);
+
+  c_postponed_to_limit: cover property (@(posedge i_clk) i_rst_n && o_forced);
+  c_pulled_in: cover property (@(posedge i_clk) i_rst_n && ref_taken && !o_owed);
+
+endmodule
+
+// Neighbor refresh and bank sweep
+module qz_cover_mitig (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic [2:0] i_mitig_state,
+    input logic [2:0] i_sweep_state
+);
+
+  localparam logic [2:0] MITIG_RUN = 3'd4;
+  localparam logic [2:0] SWEEP_RUN = 3'd1;
+
+  c_neighbor_refresh: cover property (@(posedge i_clk) i_rst_n && i_mitig_state == MITIG_RUN);
+  c_sweep: cover property (@(posedge i_clk) i_rst_n && i_sweep_state == SWEEP_RUN);
+  c_reset_neighbor_refresh: cover property (@(posedge i_clk) $fell(i_rst_n) && i_mitig_state != '0);
+  c_reset_sweep: cover property (@(posedge i_clk) $fell(i_rst_n) && i_sweep_state != '0);
+
+endmodule
+
+// AXI burst shapes and backpressure
+module qz_cover_axi #(
+    parameter int AXI_DATA_W = 512
+) (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_axi_awvalid,
+    input logic       o_axi_awready,
+    input logic [2:0] i_axi_awsize,
+    input logic [1:0] i_axi_awburst,
+    input logic       i_axi_wvalid,
+    input logic       o_axi_wready,
+    input logic       o_axi_bvalid,
+    input logic       i_axi_bready,
+    input logic       i_axi_arvalid,
+    input logic       o_axi_arready,
+    input logic [2:0] i_axi_arsize,
+    input logic [1:0] i_axi_arburst,
+    input logic       o_axi_rvalid,
+    input logic       i_axi_rready
+);
+
+  localparam int SIZES = $clog2(AXI_DATA_W / 8) + 1;
+  localparam int BURSTS = 3;
+
+  logic aw_taken;
+  logic ar_taken;
+
+  assign aw_taken = i_rst_n && i_axi_awvalid && o_axi_awready;
+  assign ar_taken = i_rst_n && i_axi_arvalid && o_axi_arready;
+
+  for (genvar burst = 0; burst < BURSTS; burst++) begin : g_burst
+    c_write: cover property (@(posedge i_clk) aw_taken && i_axi_awburst == 2'(burst));
+    c_read: cover property (@(posedge i_clk) ar_taken && i_axi_arburst == 2'(burst));
+  end
+
+  for (genvar size = 0; size < SIZES; size++) begin : g_size
+    c_write: cover property (@(posedge i_clk) aw_taken && i_axi_awsize == 3'(size));
+    c_read: cover property (@(posedge i_clk) ar_taken && i_axi_arsize == 3'(size));
+  end
+
+  c_stall_aw: cover property (@(posedge i_clk) i_rst_n && i_axi_awvalid && !o_axi_awready);
+  c_stall_w: cover property (@(posedge i_clk) i_rst_n && i_axi_wvalid && !o_axi_wready);
+  c_stall_b: cover property (@(posedge i_clk) i_rst_n && o_axi_bvalid && !i_axi_bready);
+  c_stall_ar: cover property (@(posedge i_clk) i_rst_n && i_axi_arvalid && !o_axi_arready);
+  c_stall_r: cover property (@(posedge i_clk) i_rst_n && o_axi_rvalid && !i_axi_rready);
+
+endmodule
