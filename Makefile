@@ -1,5 +1,6 @@
 # Quezon-DMC build and test
 
+SHELL := /bin/bash
 TOP := qz_dmc
 BUILD ?= build
 RTL_F := rtl/qz_dmc.f
@@ -125,7 +126,78 @@ test-top:
 	@$(MAKE) --no-print-directory TB_BUILD=$(TB_SIM_BUILD) VERILATE="$(SIM_VERILATE)" tb-test
 
 test-top-verilator:
-	@$(MAKE) --no-print-directory TB_BUILD=$(BUILD)/tb VERILATE=verilator tb-test
+	@rm -f $(COVER_TOP_DIR)/done; mkdir -p $(BUILD)/tb
+	@$(MAKE) --no-print-directory TB_BUILD=$(BUILD)/tb VERILATE=verilator TB_COVERAGE=1 tb-test | \
+	  tee $(BUILD)/tb/suite.log; status=$${PIPESTATUS[0]}; \
+	  mkdir -p $(COVER_TOP_DIR); \
+	  grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/tb/suite.log | tail -n 1 >$(COVER_TOP_DIR)/done; \
+	  exit $$status
+
+# Line, branch and cover-point coverage
+# The top-level share comes from the Verilator run of the suite above, which is
+# built with coverage. It is run here only when its results are missing or older
+# than its harness. The unit testbenches are built again with coverage here,
+# because the simulator counts none.
+COVER_BUILD := $(BUILD)/cover
+COVER_TOP_DIR := $(BUILD)/tb/coverage
+COVER_UNITS := ecc phy-if recovery wq scrub sched rh
+COVER_VFLAGS := --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
+                --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(TB_JOBS)
+COVER_ecc := dv/unit/ecc/tb_qz_ecc.f tb_qz_ecc 1
+COVER_phy-if := dv/unit/ecc/tb_qz_phy_if.f tb_qz_phy_if 1
+COVER_recovery := dv/unit/recovery/tb_qz_recovery.f tb_qz_recovery $(RECOVERY_SEEDS)
+COVER_wq := dv/unit/wq/tb_qz_wq.f tb_qz_wq 1
+COVER_scrub := dv/unit/scrub/tb_qz_scrub.f tb_qz_scrub 1
+COVER_sched := dv/unit/sched/sched.f tb_sched 1
+COVER_rh := dv/unit/rh/tb_qz_rh.f tb_qz_rh $(RH_SEEDS)
+
+.PHONY: coverage cover-top cover-units $(addprefix cover-,$(COVER_UNITS))
+
+cover-top:
+	@$(MAKE) --no-print-directory TB_BUILD=$(BUILD)/tb VERILATE=verilator TB_COVERAGE=1 tb-build
+	@stamp=$(COVER_TOP_DIR)/done; \
+	if [ -f $$stamp ] && [ $$stamp -nt $(BUILD)/tb/large/tb ] && [ $$stamp -nt $(BUILD)/tb/small/tb ] && \
+	   [ $$stamp -nt dv/tests/tests.txt ]; then \
+	  echo "cover-top: using the results of the last run of the suite"; \
+	else \
+	  $(MAKE) --no-print-directory test-top-verilator; \
+	fi
+
+# Unit testbench built and run with coverage, once per seed. Its counts are
+# kept until a file of its list changes.
+$(addprefix cover-,$(COVER_UNITS)): cover-%:
+	@set -- $(COVER_$*); list=$$1; top=$$2; shift 2; \
+	dir=$(COVER_BUILD)/unit/$*; stamp=$$dir/done; \
+	sources="$$list $$(grep -v '^[+-]' $$list)"; \
+	if [ -f $$stamp ] && [ -z "$$(find $$sources -newer $$stamp)" ]; then \
+	  echo "cover-$*: counts are up to date"; exit 0; \
+	fi; \
+	rm -rf $$dir/*.dat $$stamp; mkdir -p $$dir; \
+	echo "cover-$*: building $$top with coverage"; \
+	verilator $(COVER_VFLAGS) -f $$list --top-module $$top --Mdir $$dir/obj -o tb >$$dir/build.log 2>&1 || \
+	  { tail -n 20 $$dir/build.log; echo "cover-$*: build failed, see $$dir/build.log"; exit 1; }; \
+	status=0; \
+	for seed in "$$@"; do \
+	  $$dir/obj/tb +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
+	    +verilator+coverage+file+$$dir/seed_$$seed.dat >$$dir/seed_$$seed.log 2>&1; \
+	  result=$$?; line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$dir/seed_$$seed.log | tail -n 1); \
+	  echo "cover-$*: seed $$seed exit status $$result, $${line:-no result line}"; \
+	  [ $$result -eq 0 ] && [ -f $$dir/seed_$$seed.dat ] || status=1; \
+	done; \
+	[ $$status -eq 0 ] && touch $$stamp; exit $$status
+
+cover-units: $(addprefix cover-,$(COVER_UNITS))
+
+coverage: cover-top $(addprefix cover-,$(COVER_UNITS))
+	@echo "coverage: top-level suite $$(cat $(COVER_TOP_DIR)/done 2>/dev/null || echo 'not run')"
+	@grep -qE '^[0-9]+ passed, 0 failed' $(COVER_TOP_DIR)/done
+	@ls $(COVER_TOP_DIR)/*.dat >/dev/null
+	@mkdir -p $(COVER_BUILD)
+	verilator_coverage --write $(COVER_BUILD)/merged.dat $(COVER_TOP_DIR)/*.dat $(COVER_BUILD)/unit/*/*.dat
+	@rm -rf $(COVER_BUILD)/annotated
+	@verilator_coverage --annotate $(COVER_BUILD)/annotated $(COVER_BUILD)/merged.dat >/dev/null
+	@$(PYTHON) dv/cover/report.py $(COVER_BUILD)/merged.dat --exclusions dv/cover/exclusions.txt \
+	  --checkers dv/cover/qz_cover.sv | tee $(COVER_BUILD)/report.txt; exit $${PIPESTATUS[0]}
 
 # Mutants of the units whose own tests pass
 mutants:

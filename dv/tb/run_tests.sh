@@ -7,7 +7,8 @@
 # one harness build only, which TB_HARNESS names (every line runs when it is
 # unset), and may end in "known: <reason>" for a listed known issue. A known
 # test still runs and its result is printed, but it is counted apart from the
-# others. TB_JOBS sets the number of tests run at once (2 by default).
+# others. TB_JOBS sets the number of tests run at once (2 by default). With
+# TB_COVER_DIR set, a coverage build leaves the counts of each test there.
 
 set -u
 list=${1:-dv/tests/tests.txt}
@@ -15,11 +16,18 @@ filter=${2:-}
 build_dir=${TB_BUILD:-build/tb}
 harness=${TB_HARNESS:-}
 jobs=${TB_JOBS:-2}
+cover_dir=${TB_COVER_DIR:-}
 logs="$build_dir/logs"
 results="$logs/results"
 mkdir -p "$logs"
 rm -rf "$results"
 mkdir -p "$results"
+
+# Start the coverage counts afresh
+if [[ -n "$cover_dir" ]]; then
+  rm -rf "$cover_dir"
+  mkdir -p "$cover_dir"
+fi
 
 # Read the list
 names=()
@@ -73,6 +81,8 @@ run_one() {
   local log="$logs/${name}_${build}_${seed}.log"
   local binary="$build_dir/$build/tb"
   local start status summary
+  local extra=()
+  [[ -n "$cover_dir" ]] && extra+=("+verilator+coverage+file+$cover_dir/${name}_${build}_${seed}.dat")
   start=$(date +%s)
   if [[ "$seed" == malformed ]]; then
     echo "malformed line in $list" >"$log"
@@ -81,7 +91,7 @@ run_one() {
     echo "no testbench binary $binary" >"$log"
     status=1
   else
-    "$binary" --test "$name" --seed "$seed" >"$log" 2>&1
+    "$binary" --test "$name" --seed "$seed" "${extra[@]+"${extra[@]}"}" >"$log" 2>&1
     status=$?
   fi
   summary=$(grep -E '^(PASS|FAIL) ' "$log" | tail -n 1)

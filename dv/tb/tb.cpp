@@ -74,7 +74,13 @@ class Dut {
     top = std::make_unique<Vqz_dmc>(&context, "top");
   }
 
-  ~Dut() { top->final(); }
+  ~Dut() {
+    top->final();
+#if defined(VM_COVERAGE) && VM_COVERAGE
+    // Write the counts of a coverage build, to the file that the run names
+    context.coveragep()->write(context.coverageFilename());
+#endif
+  }
 
   void host_inputs(const AxiPins& axi, const ApbPins& apb, const MiscPins& misc, bool init_done, int data_bytes) {
     Vqz_dmc& t = *top;

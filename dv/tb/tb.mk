@@ -20,6 +20,16 @@ TB_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique -j
              -f $(abspath $(TB_RTL_F)) -o tb
 TB_SMALL_PARAMS := -GNUM_SUBCH=1 -GNUM_RANKS=1 -GAXI_DATA_W=256
 
+# Coverage build: line and branch coverage, and the cover checkers of dv/cover
+TB_COVERAGE ?=
+TB_COVER_F := dv/cover/cover.f
+TB_COVER_DIR := $(TB_BUILD)/coverage
+ifneq ($(TB_COVERAGE),)
+# Coverage counters split some combinational blocks, which only costs speed
+TB_VFLAGS += --coverage-line --coverage-user -Wno-UNOPTFLAT -f $(abspath $(TB_COVER_F))
+TB_RTL += $(TB_COVER_F) $(wildcard dv/cover/*.sv)
+endif
+
 .PHONY: tb-build tb-selftest tb-test
 
 # Parity-check columns from the generator
@@ -48,4 +58,5 @@ tb-selftest: $(TB_BUILD)/selftest
 	$(TB_BUILD)/selftest
 
 tb-test: tb-build
-	TB_BUILD=$(TB_BUILD) TB_JOBS=$(TB_JOBS) TB_HARNESS=$(TB_HARNESS) $(TB_DIR)/run_tests.sh dv/tests/tests.txt
+	TB_BUILD=$(TB_BUILD) TB_JOBS=$(TB_JOBS) TB_HARNESS=$(TB_HARNESS) \
+	  TB_COVER_DIR=$(if $(TB_COVERAGE),$(TB_COVER_DIR)) $(TB_DIR)/run_tests.sh dv/tests/tests.txt
