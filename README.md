@@ -78,25 +78,49 @@ flow `dv/mutants/README.rst`, and synthesis and layout are described in
 ## Running the tests
 
 ```
-make lint elab test mutants
+make lint elab test coverage formal mutants
 ```
 
-This is the command that CI runs. `make lint` runs Verilator and slang on both
-builds, `make elab` runs the synthesis tool's elaboration check on both builds
-(no latch, loop, undriven or multiply driven net), `make test` runs the
-parity-check matrix proof (with the isolation patterns), the unit testbenches
-of the ECC decoder, the PHY interface, the recovery engine, the write queue,
-the scrubber, the scheduler and the row-hammer tracker, the self-tests of the
-harness and of the device model, and the top-level tests with the harness
-built by the simulator and by Verilator, and ends with an `N passed, N failed`
-line. `make mutants` runs the mutant rows of every unit whose tests pass.
-`make model` runs the two Murphi models (outside CI, it needs the Debian
-package `rumur`). The long test variants (`random_all_long`,
-`rh_table_overflow_long`, `perf_rh_cost_long`) run outside CI, as the test plan
-says. `make synth` and `make pnr` run
-synthesis and layout (outside CI). The tools behind each step, and their
-versions, are listed in `tools/README.rst`. The Python package `galois` is
-installed by `make test` into a virtual environment in `build/`.
+This is the command that CI runs, through `.ci/run`, which runs the steps in
+two lanes side by side to use every core (see below). `make lint` runs
+Verilator and slang on both builds and checks that every RTL file is laid out
+as `verible-verilog-format` lays it out. `make elab` runs the synthesis tool's
+elaboration check on both builds (no latch, loop, undriven or multiply driven
+net). `make test` runs the parity-check matrix proof (with the isolation
+patterns), the unit testbenches of the ECC decoder, the PHY interface, the
+recovery engine, the write queue, the scrubber, the scheduler and the
+row-hammer tracker, the self-tests of the harness and of the device model, and
+the top-level tests with the harness built by the simulator and by Verilator.
+It ends with an `N passed, N failed` line that counts tests: each unit
+testbench, proof and self-test is one test, and each top-level run is one.
+`SUITE_JOBS` sets how many test targets run at once (1 by default), and
+`TB_JOBS` how many top-level runs and build jobs each harness uses.
+
+`make coverage` reports line and branch coverage of the RTL, per module and in
+total, and the cover points of the test plan, and fails when the total line or
+branch figure is below 90% or a cover point is missed. The Verilator harness
+is always built with coverage, so the top-level share comes from the
+Verilator run of `make test`, and `make coverage` runs that suite again only
+when its counts are missing or older than the harness. The unit testbenches
+are built again with Verilator for their share (`make cover-units`), because
+the simulator counts no coverage. The report is in `build/cover/report.txt`,
+the annotated sources in `build/cover/annotated`, and the exclusions, each
+with its reason, in `dv/cover/exclusions.txt`. The test plan lists the cover
+points.
+
+`make formal` runs the formal proofs. `make mutants` runs the mutant rows of
+every unit whose tests pass. `make model` runs the two Murphi models (outside
+CI, it needs the Debian package `rumur`). The long test variants
+(`random_all_long`, `rh_table_overflow_long`, `perf_rh_cost_long`) run outside
+CI, as the test plan says. `make synth` and `make pnr` run synthesis and
+layout (outside CI). The tools behind each step, and their versions, are
+listed in `tools/README.rst`. The Python package `galois` is installed by
+`make test` into a virtual environment in `build/`.
+
+In CI, one lane runs `make test` and then `make coverage`, and the other runs
+`make lint`, `make elab`, `make cover-units`, `make formal` and `make mutants`.
+Each lane gets half of the cores that `nproc` reports. The log of each step is
+kept in `build/ci`.
 
 ## Measured results
 
