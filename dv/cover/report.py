@@ -40,19 +40,51 @@ def rtl_path(name, root):
 
 
 def read_exclusions(path):
-    modules = []
-    texts = []
+    rules = defaultdict(list)
     for number, text in enumerate(path.read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
         columns = text.split("\t")
-        if columns[0] == "module" and len(columns) == 3 and columns[2].strip():
-            modules.append(columns[1])
-        elif columns[0] == "text" and len(columns) == 4 and columns[3].strip():
-            texts.append((columns[1], columns[2].strip()))
+        if columns[0] in ("module", "ifndef") and len(columns) == 3 and columns[2].strip():
+            rules[columns[0]].append(columns[1])
+        elif columns[0] in ("text", "function") and len(columns) == 4 and columns[3].strip():
+            rules[columns[0]].append((columns[1], columns[2].strip()))
         else:
             sys.exit(f"{path}:{number}: an exclusion needs a kind, a target and a reason")
-    return modules, texts
+    return rules
+
+
+def excluded_lines(file, lines, rules):
+    """Line numbers of a file that lie in an excluded region or function."""
+    excluded = set()
+    depth = 0
+    function = None
+    for number, text in enumerate(lines, 1):
+        words = text.split()
+
+        # Regions under an excluded ifndef, counting nested conditionals
+        if words and words[0] in ("`ifdef", "`ifndef"):
+            if depth:
+                depth += 1
+            elif words[0] == "`ifndef" and len(words) > 1 and words[1] in rules["ifndef"]:
+                depth = 1
+        elif words and words[0] in ("`else", "`elsif") and depth == 1:
+            depth = 0
+        elif words and words[0] == "`endif" and depth:
+            depth -= 1
+            excluded.add(number)
+        if depth:
+            excluded.add(number)
+
+        # Excluded functions, from their header to endfunction
+        match = re.search(r"\bfunction\b.*?\b(\w+)\s*\(", text)
+        if match and (file, match.group(1)) in rules["function"]:
+            function = match.group(1)
+        if function:
+            excluded.add(number)
+            if re.match(r"\s*endfunction\b", text):
+                function = None
+    return excluded
 
 
 def line_ranges(spec):
@@ -70,6 +102,7 @@ def main():
     parser.add_argument("--checkers", type=Path, required=True)
     parser.add_argument("--root", type=Path, default=Path.cwd())
     parser.add_argument("--runs", type=Path, help="folder of the counts of each top-level run")
+    parser.add_argument("--missed", action="store_true", help="list the lines and branches missed")
     args = parser.parse_args()
     root = args.root.resolve()
 
@@ -77,13 +110,15 @@ def main():
     if not args.coverage.is_file():
         sys.exit(f"coverage: no coverage file {args.coverage}")
     points = parse_points(args.coverage)
-    excluded_modules, excluded_texts = read_exclusions(args.exclusions)
+    rules = read_exclusions(args.exclusions)
     declared = set(re.findall(r"^\s*(c_\w+)\s*:\s*cover\s+property", args.checkers.read_text(), re.M))
     sources = {}
+    regions = {}
 
     def source_line(file, line):
         if file not in sources:
             sources[file] = (root / file).read_text().splitlines()
+            regions[file] = excluded_lines(file, sources[file], rules)
         lines = sources[file]
         return lines[line - 1].strip() if 0 < line <= len(lines) else ""
 
@@ -104,12 +139,12 @@ def main():
         if file is None:
             continue
         module = re.sub(r"__.*$", "", point.get("page", "").partition("/")[2])
-        if any(fnmatch.fnmatch(module, pattern) for pattern in excluded_modules):
+        if any(fnmatch.fnmatch(module, pattern) for pattern in rules["module"]):
             excluded_count[module] += 1
             continue
         line = int(point.get("l", 0))
-        if any(file == excluded_file and source_line(file, line) == text
-               for excluded_file, text in excluded_texts):
+        text = source_line(file, line)
+        if line in regions[file] or (file, text) in rules["text"]:
             excluded_count[module] += 1
             continue
         hit = point["count"] > 0
@@ -147,6 +182,14 @@ def main():
           f"{branch_hit:>5}/{branch_total:<5} {branch_share:5.1f}%")
     for module, count in sorted(excluded_count.items()):
         print(f"excluded: {count} points of {module}")
+
+    # List what was missed, with its source line
+    if args.missed:
+        for module in sorted(set(lines) | set(branches)):
+            for file, number in sorted(key for key, hit in lines[module].items() if not hit):
+                print(f"missed line: {file}:{number}: {source_line(file, number)}")
+            for file, number, _, kind in sorted(key for key, hit in branches[module].items() if not hit):
+                print(f"missed branch ({kind}): {file}:{number}: {source_line(file, number)}")
 
     # List the cover points and the ones missed
     print(f"cover points: {len(covers)}")
