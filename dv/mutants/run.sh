@@ -41,7 +41,7 @@ while [[ $# -gt 0 ]]; do
     *) wanted+=("$1"); shift ;;
   esac
 done
-[[ $jobs -gt 4 ]] && jobs=4
+[[ $jobs -gt $(nproc) ]] && jobs=$(nproc)
 
 # Select the rows to run
 mkdir -p "$build"
@@ -96,9 +96,10 @@ slug() {
   tr -c 'A-Za-z0-9_\n' '_' <<<"$1"
 }
 
-# Run a row's test in a copy: prints the exit status, the log is in $2/test.log
+# Run a row's test in a copy: prints the exit status, the log is in $2/test.log.
+# A top-level test uses the harness built in $4 when it is given.
 run_test() {
-  local test=$1 dir=$2 limit=$3
+  local test=$1 dir=$2 limit=$3 harness=${4:-}
   local status
   if [[ $test == make\ * ]]; then
     (cd "$dir" && timeout "$limit" make --no-print-directory ${test#make } BUILD="$dir/build") \
@@ -112,12 +113,15 @@ run_test() {
       echo 127
       return
     fi
-    if ! (cd "$dir" && timeout "$limit" make --no-print-directory tb-build-sim BUILD="$dir/build" TB_JOBS=1) \
-      >"$dir/build.log" 2>&1; then
-      echo 200
-      return
+    if [[ -z "$harness" ]]; then
+      harness=$dir/build/tb-sim
+      if ! (cd "$dir" && timeout "$limit" make --no-print-directory tb-build-sim BUILD="$dir/build" TB_JOBS=1) \
+        >"$dir/build.log" 2>&1; then
+        echo 200
+        return
+      fi
     fi
-    (cd "$dir" && TB_BUILD="$dir/build/tb-sim" timeout "$limit" dv/tb/run_tests.sh "$dir/test_list.txt") \
+    (cd "$dir" && TB_BUILD="$harness" timeout "$limit" dv/tb/run_tests.sh "$dir/test_list.txt") \
       >"$dir/test.log" 2>&1
     status=$?
   else
@@ -145,15 +149,33 @@ verdict() {
   fi
 }
 
-# Run each distinct test once without a mutant
+# Build the unmutated harness once for the baselines of the top-level tests
 declare -A base_ok base_seconds
 tests=$(for id in "${selected[@]}"; do field "$id" 9; done | sort -u)
+harness=
+harness_seconds=0
+if grep -q '^top:' <<<"$tests"; then
+  harness=$build/baseline/harness
+  cp -a "$base" "$harness"
+  start=$(date +%s)
+  if (cd "$harness" && make --no-print-directory tb-build-sim BUILD="$harness/build" TB_JOBS="$jobs") \
+    >"$harness/build.log" 2>&1; then
+    harness_seconds=$(( $(date +%s) - start ))
+    echo "mutants: baseline harness built in ${harness_seconds}s"
+    harness=$harness/build/tb-sim
+  else
+    echo "mutants: the baseline harness does not build (log in $harness/build.log)"
+    harness=$harness/none
+  fi
+fi
+
+# Run each distinct test once without a mutant
 while read -r test; do
   dir="$build/baseline/$(slug "$test")"
   (
     cp -a "$base" "$dir"
     start=$(date +%s)
-    status=$(run_test "$test" "$dir" "$base_timeout")
+    status=$(run_test "$test" "$dir" "$base_timeout" "$harness")
     result=$(verdict "$status" "$dir/test.log")
     echo "$(( $(date +%s) - start )) $result" >"$dir.result"
   ) &
@@ -163,6 +185,8 @@ wait
 while read -r test; do
   dir="$build/baseline/$(slug "$test")"
   read -r seconds result <"$dir.result"
+  # A row's time limit covers its own harness build as well, on one job
+  [[ $test == top:* ]] && seconds=$((seconds + harness_seconds * jobs))
   base_seconds[$test]=$seconds
   if [[ $result == pass ]]; then
     base_ok[$test]=1
