@@ -25,8 +25,13 @@ TB_COVERAGE ?=
 TB_COVER_F := dv/cover/cover.f
 TB_COVER_DIR := $(TB_BUILD)/coverage
 ifneq ($(TB_COVERAGE),)
-# Coverage counters split some combinational blocks, which only costs speed
-TB_VFLAGS += --coverage-line --coverage-user -Wno-UNOPTFLAT -f $(abspath $(TB_COVER_F))
+# Coverage counters split some combinational blocks, which only costs speed.
+# The counters also make the evaluation functions long enough to take the
+# compiler over half an hour each at -O2, so they are cut into smaller
+# functions and compiled at -O1.
+TB_VFLAGS += --coverage-line --coverage-user -Wno-UNOPTFLAT --output-split-cfuncs 2000 \
+             -f $(abspath $(TB_COVER_F))
+TB_CFLAGS += -O1
 TB_RTL += $(TB_COVER_F) $(wildcard dv/cover/*.sv)
 endif
 
