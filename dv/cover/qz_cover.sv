@@ -4,26 +4,55 @@
 module qz_cover_recovery
   import qz_pkg::*;
 (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input logic [3:0] i_step,
-    input logic       i_log_valid,
-    input log_rec_t   i_log_rec
+    input logic           i_clk,
+    input logic           i_rst_n,
+    input logic     [3:0] i_step,
+    input logic           i_log_valid,
+    input log_rec_t       i_log_rec
 );
 
-  localparam int STEPS = 10;
-  localparam int RESULTS = 6;
+  // Name each point on a line of its own, because points that share a line are
+  // merged into one count.
+  c_step_idle :
+  cover property (@(posedge i_clk) i_rst_n && i_step == 4'd0);
+  c_step_block :
+  cover property (@(posedge i_clk) i_rst_n && i_step == 4'd1);
+  c_step_read :
+  cover property (@(posedge i_clk) i_rst_n && i_step == 4'd2);
+  c_step_zero_wr :
+  cover property (@(posedge i_clk) i_rst_n && i_step == 4'd3);
+  c_step_zero_rd :
+  cover property (@(posedge i_clk) i_rst_n && i_step == 4'd4);
+  c_step_one_wr :
+  cover property (@(posedge i_clk) i_rst_n && i_step == 4'd5);
+  c_step_one_rd :
+  cover property (@(posedge i_clk) i_rst_n && i_step == 4'd6);
+  c_step_classify :
+  cover property (@(posedge i_clk) i_rst_n && i_step == 4'd7);
+  c_step_restore :
+  cover property (@(posedge i_clk) i_rst_n && i_step == 4'd8);
+  c_step_release :
+  cover property (@(posedge i_clk) i_rst_n && i_step == 4'd9);
 
-  for (genvar step = 0; step < STEPS; step++) begin : g_step
-    c_step: cover property (@(posedge i_clk) i_rst_n && i_step == 4'(step));
-  end
+  logic result_valid;
 
-  for (genvar result = 0; result < RESULTS; result++) begin : g_result
-    c_result: cover property (@(posedge i_clk) i_rst_n && i_log_valid &&
-        i_log_rec.kind == LOG_ISO_RESULT && i_log_rec.result == iso_result_e'(result));
-  end
+  assign result_valid = i_rst_n && i_log_valid && i_log_rec.kind == LOG_ISO_RESULT;
 
-  c_reset_isolating: cover property (@(posedge i_clk) $fell(i_rst_n) && i_step != '0);
+  c_result_clean :
+  cover property (@(posedge i_clk) result_valid && i_log_rec.result == iso_result_e'(0));
+  c_result_transient :
+  cover property (@(posedge i_clk) result_valid && i_log_rec.result == iso_result_e'(1));
+  c_result_hard_bit :
+  cover property (@(posedge i_clk) result_valid && i_log_rec.result == iso_result_e'(2));
+  c_result_marked :
+  cover property (@(posedge i_clk) result_valid && i_log_rec.result == iso_result_e'(3));
+  c_result_multi :
+  cover property (@(posedge i_clk) result_valid && i_log_rec.result == iso_result_e'(4));
+  c_result_skipped :
+  cover property (@(posedge i_clk) result_valid && i_log_rec.result == iso_result_e'(5));
+
+  c_reset_isolating :
+  cover property (@(posedge i_clk) $fell(i_rst_n) && i_step != '0);
 
 endmodule
 
@@ -54,9 +83,30 @@ module qz_cover_log
     end
   end
 
-  for (genvar kind = 1; kind <= TYPES; kind++) begin : g_kind
-    c_record: cover property (@(posedge i_clk) i_rst_n && seen[kind]);
-  end
+  c_record_corrected :
+  cover property (@(posedge i_clk) i_rst_n && seen[1]);
+  c_record_uncorr :
+  cover property (@(posedge i_clk) i_rst_n && seen[2]);
+  c_record_poison_read :
+  cover property (@(posedge i_clk) i_rst_n && seen[3]);
+  c_record_poison_set :
+  cover property (@(posedge i_clk) i_rst_n && seen[4]);
+  c_record_stray_data :
+  cover property (@(posedge i_clk) i_rst_n && seen[5]);
+  c_record_iso_start :
+  cover property (@(posedge i_clk) i_rst_n && seen[6]);
+  c_record_iso_result :
+  cover property (@(posedge i_clk) i_rst_n && seen[7]);
+  c_record_dev_marked :
+  cover property (@(posedge i_clk) i_rst_n && seen[8]);
+  c_record_hard_bit :
+  cover property (@(posedge i_clk) i_rst_n && seen[9]);
+  c_record_scrub_fix :
+  cover property (@(posedge i_clk) i_rst_n && seen[10]);
+  c_record_scrub_poison :
+  cover property (@(posedge i_clk) i_rst_n && seen[11]);
+  c_record_rh_sweep :
+  cover property (@(posedge i_clk) i_rst_n && seen[12]);
 
 endmodule
 
@@ -74,14 +124,22 @@ module qz_cover_adr (
     input logic o_adr_done
 );
 
-  c_done_unstarted: cover property (@(posedge i_clk) i_rst_n && o_adr_done && i_unstarted);
-  c_enable_held: cover property (@(posedge i_clk) i_rst_n && i_adr_req && i_enable && !o_enable);
-  c_drain_disabled: cover property (@(posedge i_clk) i_rst_n && o_drain && !i_enable && i_wq_busy);
-  c_reset_in_adr: cover property (@(posedge i_clk) $fell(i_rst_n) && i_adr);
-  c_reset_in_drain: cover property (@(posedge i_clk) $fell(i_rst_n) && o_drain);
-  c_request_after_reset: cover property (@(posedge i_clk) $rose(i_rst_n) && i_adr_req);
-  c_reset_disabled: cover property (@(posedge i_clk) $fell(i_rst_n) && !i_enable);
-  c_reset_enabled: cover property (@(posedge i_clk) $fell(i_rst_n) && i_enable && !i_adr);
+  c_done_unstarted :
+  cover property (@(posedge i_clk) i_rst_n && o_adr_done && i_unstarted);
+  c_enable_held :
+  cover property (@(posedge i_clk) i_rst_n && i_adr_req && i_enable && !o_enable);
+  c_drain_disabled :
+  cover property (@(posedge i_clk) i_rst_n && o_drain && !i_enable && i_wq_busy);
+  c_reset_in_adr :
+  cover property (@(posedge i_clk) $fell(i_rst_n) && i_adr);
+  c_reset_in_drain :
+  cover property (@(posedge i_clk) $fell(i_rst_n) && o_drain);
+  c_request_after_reset :
+  cover property (@(posedge i_clk) $rose(i_rst_n) && i_adr_req);
+  c_reset_disabled :
+  cover property (@(posedge i_clk) $fell(i_rst_n) && !i_enable);
+  c_reset_enabled :
+  cover property (@(posedge i_clk) $fell(i_rst_n) && i_enable && !i_adr);
 
 endmodule
 
@@ -99,13 +157,35 @@ module qz_cover_power #(
   localparam logic [1:0] SR_ENTRY = 2'd2;
   localparam logic [1:0] SR = 2'd3;
 
-  for (genvar rank = 0; rank < NUM_RANKS; rank++) begin : g_rank
-    c_awake: cover property (@(posedge i_clk) i_rst_n && i_state[rank] == AWAKE);
-    c_down: cover property (@(posedge i_clk) i_rst_n && i_state[rank] == DOWN);
-    c_sr_entry: cover property (@(posedge i_clk) i_rst_n && i_state[rank] == SR_ENTRY);
-    c_sr: cover property (@(posedge i_clk) i_rst_n && i_state[rank] == SR);
-    c_reset_down: cover property (@(posedge i_clk) $fell(i_rst_n) && i_state[rank] == DOWN);
-    c_reset_sr: cover property (@(posedge i_clk) $fell(i_rst_n) && i_state[rank] == SR);
+  // Name each rank's points on lines of their own, because points that share a
+  // line are merged into one count
+
+  c_rank0_awake :
+  cover property (@(posedge i_clk) i_rst_n && i_state[0] == AWAKE);
+  c_rank0_down :
+  cover property (@(posedge i_clk) i_rst_n && i_state[0] == DOWN);
+  c_rank0_sr_entry :
+  cover property (@(posedge i_clk) i_rst_n && i_state[0] == SR_ENTRY);
+  c_rank0_sr :
+  cover property (@(posedge i_clk) i_rst_n && i_state[0] == SR);
+  c_rank0_reset_down :
+  cover property (@(posedge i_clk) $fell(i_rst_n) && i_state[0] == DOWN);
+  c_rank0_reset_sr :
+  cover property (@(posedge i_clk) $fell(i_rst_n) && i_state[0] == SR);
+
+  if (NUM_RANKS > 1) begin : g_rank1
+    c_rank1_awake :
+    cover property (@(posedge i_clk) i_rst_n && i_state[1] == AWAKE);
+    c_rank1_down :
+    cover property (@(posedge i_clk) i_rst_n && i_state[1] == DOWN);
+    c_rank1_sr_entry :
+    cover property (@(posedge i_clk) i_rst_n && i_state[1] == SR_ENTRY);
+    c_rank1_sr :
+    cover property (@(posedge i_clk) i_rst_n && i_state[1] == SR);
+    c_rank1_reset_down :
+    cover property (@(posedge i_clk) $fell(i_rst_n) && i_state[1] == DOWN);
+    c_rank1_reset_sr :
+    cover property (@(posedge i_clk) $fell(i_rst_n) && i_state[1] == SR);
   end
 
 endmodule
@@ -130,18 +210,30 @@ module qz_cover_arb #(
     input logic                 o_pwr_take
 );
 
-  c_col_read: cover property (@(posedge i_clk) i_rst_n && o_rd_col_take);
-  c_col_rmw: cover property (@(posedge i_clk) i_rst_n && o_rmw_col_take);
-  c_col_write: cover property (@(posedge i_clk) i_rst_n && o_wr_col_take);
-  c_col_recovery: cover property (@(posedge i_clk) i_rst_n && o_rec_col_take);
-  c_col_scrub: cover property (@(posedge i_clk) i_rst_n && o_scrub_col_take);
-  c_row_read: cover property (@(posedge i_clk) i_rst_n && o_rd_row_take);
-  c_row_write_queue: cover property (@(posedge i_clk) i_rst_n && o_wq_row_take);
-  c_row_tracker: cover property (@(posedge i_clk) i_rst_n && o_rh_row_take);
-  c_row_recovery: cover property (@(posedge i_clk) i_rst_n && o_rec_row_take);
-  c_row_scrub: cover property (@(posedge i_clk) i_rst_n && o_scrub_row_take);
-  c_row_refresh: cover property (@(posedge i_clk) i_rst_n && (|o_ref_take));
-  c_row_power: cover property (@(posedge i_clk) i_rst_n && o_pwr_take);
+  c_col_read :
+  cover property (@(posedge i_clk) i_rst_n && o_rd_col_take);
+  c_col_rmw :
+  cover property (@(posedge i_clk) i_rst_n && o_rmw_col_take);
+  c_col_write :
+  cover property (@(posedge i_clk) i_rst_n && o_wr_col_take);
+  c_col_recovery :
+  cover property (@(posedge i_clk) i_rst_n && o_rec_col_take);
+  c_col_scrub :
+  cover property (@(posedge i_clk) i_rst_n && o_scrub_col_take);
+  c_row_read :
+  cover property (@(posedge i_clk) i_rst_n && o_rd_row_take);
+  c_row_write_queue :
+  cover property (@(posedge i_clk) i_rst_n && o_wq_row_take);
+  c_row_tracker :
+  cover property (@(posedge i_clk) i_rst_n && o_rh_row_take);
+  c_row_recovery :
+  cover property (@(posedge i_clk) i_rst_n && o_rec_row_take);
+  c_row_scrub :
+  cover property (@(posedge i_clk) i_rst_n && o_scrub_row_take);
+  c_row_refresh :
+  cover property (@(posedge i_clk) i_rst_n && (|o_ref_take));
+  c_row_power :
+  cover property (@(posedge i_clk) i_rst_n && o_pwr_take);
 
 endmodule
 
@@ -161,8 +253,10 @@ module qz_cover_refresh
 
   assign ref_taken = i_take && (o_req_cmd == ROW_REFAB || o_req_cmd == ROW_REFSB);
 
-  c_postponed_to_limit: cover property (@(posedge i_clk) i_rst_n && o_forced);
-  c_pulled_in: cover property (@(posedge i_clk) i_rst_n && ref_taken && !o_owed);
+  c_postponed_to_limit :
+  cover property (@(posedge i_clk) i_rst_n && o_forced);
+  c_pulled_in :
+  cover property (@(posedge i_clk) i_rst_n && ref_taken && !o_owed);
 
 endmodule
 
@@ -177,10 +271,14 @@ module qz_cover_mitig (
   localparam logic [2:0] MITIG_RUN = 3'd4;
   localparam logic [2:0] SWEEP_RUN = 3'd1;
 
-  c_neighbor_refresh: cover property (@(posedge i_clk) i_rst_n && i_mitig_state == MITIG_RUN);
-  c_sweep: cover property (@(posedge i_clk) i_rst_n && i_sweep_state == SWEEP_RUN);
-  c_reset_neighbor_refresh: cover property (@(posedge i_clk) $fell(i_rst_n) && i_mitig_state != '0);
-  c_reset_sweep: cover property (@(posedge i_clk) $fell(i_rst_n) && i_sweep_state != '0);
+  c_neighbor_refresh :
+  cover property (@(posedge i_clk) i_rst_n && i_mitig_state == MITIG_RUN);
+  c_sweep :
+  cover property (@(posedge i_clk) i_rst_n && i_sweep_state == SWEEP_RUN);
+  c_reset_neighbor_refresh :
+  cover property (@(posedge i_clk) $fell(i_rst_n) && i_mitig_state != '0);
+  c_reset_sweep :
+  cover property (@(posedge i_clk) $fell(i_rst_n) && i_sweep_state != '0);
 
 endmodule
 
@@ -206,29 +304,67 @@ module qz_cover_axi #(
     input logic       i_axi_rready
 );
 
-  localparam int SIZES = $clog2(AXI_DATA_W / 8) + 1;
-  localparam int BURSTS = 3;
-
   logic aw_taken;
   logic ar_taken;
 
   assign aw_taken = i_rst_n && i_axi_awvalid && o_axi_awready;
   assign ar_taken = i_rst_n && i_axi_arvalid && o_axi_arready;
 
-  for (genvar burst = 0; burst < BURSTS; burst++) begin : g_burst
-    c_write: cover property (@(posedge i_clk) aw_taken && i_axi_awburst == 2'(burst));
-    c_read: cover property (@(posedge i_clk) ar_taken && i_axi_arburst == 2'(burst));
+  // Name each point on a line of its own, because points that share a line are
+  // merged into one count
+  c_write_fixed :
+  cover property (@(posedge i_clk) aw_taken && i_axi_awburst == 2'd0);
+  c_read_fixed :
+  cover property (@(posedge i_clk) ar_taken && i_axi_arburst == 2'd0);
+  c_write_incr :
+  cover property (@(posedge i_clk) aw_taken && i_axi_awburst == 2'd1);
+  c_read_incr :
+  cover property (@(posedge i_clk) ar_taken && i_axi_arburst == 2'd1);
+  c_write_wrap :
+  cover property (@(posedge i_clk) aw_taken && i_axi_awburst == 2'd2);
+  c_read_wrap :
+  cover property (@(posedge i_clk) ar_taken && i_axi_arburst == 2'd2);
+  c_write_size0 :
+  cover property (@(posedge i_clk) aw_taken && i_axi_awsize == 3'd0);
+  c_read_size0 :
+  cover property (@(posedge i_clk) ar_taken && i_axi_arsize == 3'd0);
+  c_write_size1 :
+  cover property (@(posedge i_clk) aw_taken && i_axi_awsize == 3'd1);
+  c_read_size1 :
+  cover property (@(posedge i_clk) ar_taken && i_axi_arsize == 3'd1);
+  c_write_size2 :
+  cover property (@(posedge i_clk) aw_taken && i_axi_awsize == 3'd2);
+  c_read_size2 :
+  cover property (@(posedge i_clk) ar_taken && i_axi_arsize == 3'd2);
+  c_write_size3 :
+  cover property (@(posedge i_clk) aw_taken && i_axi_awsize == 3'd3);
+  c_read_size3 :
+  cover property (@(posedge i_clk) ar_taken && i_axi_arsize == 3'd3);
+  c_write_size4 :
+  cover property (@(posedge i_clk) aw_taken && i_axi_awsize == 3'd4);
+  c_read_size4 :
+  cover property (@(posedge i_clk) ar_taken && i_axi_arsize == 3'd4);
+  c_write_size5 :
+  cover property (@(posedge i_clk) aw_taken && i_axi_awsize == 3'd5);
+  c_read_size5 :
+  cover property (@(posedge i_clk) ar_taken && i_axi_arsize == 3'd5);
+
+  if (AXI_DATA_W == 512) begin : g_size6
+    c_write_size6 :
+    cover property (@(posedge i_clk) aw_taken && i_axi_awsize == 3'd6);
+    c_read_size6 :
+    cover property (@(posedge i_clk) ar_taken && i_axi_arsize == 3'd6);
   end
 
-  for (genvar size = 0; size < SIZES; size++) begin : g_size
-    c_write: cover property (@(posedge i_clk) aw_taken && i_axi_awsize == 3'(size));
-    c_read: cover property (@(posedge i_clk) ar_taken && i_axi_arsize == 3'(size));
-  end
-
-  c_stall_aw: cover property (@(posedge i_clk) i_rst_n && i_axi_awvalid && !o_axi_awready);
-  c_stall_w: cover property (@(posedge i_clk) i_rst_n && i_axi_wvalid && !o_axi_wready);
-  c_stall_b: cover property (@(posedge i_clk) i_rst_n && o_axi_bvalid && !i_axi_bready);
-  c_stall_ar: cover property (@(posedge i_clk) i_rst_n && i_axi_arvalid && !o_axi_arready);
-  c_stall_r: cover property (@(posedge i_clk) i_rst_n && o_axi_rvalid && !i_axi_rready);
+  c_stall_aw :
+  cover property (@(posedge i_clk) i_rst_n && i_axi_awvalid && !o_axi_awready);
+  c_stall_w :
+  cover property (@(posedge i_clk) i_rst_n && i_axi_wvalid && !o_axi_wready);
+  c_stall_b :
+  cover property (@(posedge i_clk) i_rst_n && o_axi_bvalid && !i_axi_bready);
+  c_stall_ar :
+  cover property (@(posedge i_clk) i_rst_n && i_axi_arvalid && !o_axi_arready);
+  c_stall_r :
+  cover property (@(posedge i_clk) i_rst_n && o_axi_rvalid && !i_axi_rready);
 
 endmodule

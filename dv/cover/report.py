@@ -28,6 +28,15 @@ def parse_points(path):
     return points
 
 
+def point_name(point):
+    """Hierarchy of a cover point. Instances of one point share a count, and
+    their names are joined with a wildcard."""
+    name = point.get("h", "")
+    for escaped, plain in (("__DOT__", "."), ("__BRA__", "["), ("__KET__", "]")):
+        name = name.replace(escaped, plain)
+    return name
+
+
 def rtl_path(name, root):
     path = Path(name)
     if path.is_absolute():
@@ -111,7 +120,7 @@ def main():
         sys.exit(f"coverage: no coverage file {args.coverage}")
     points = parse_points(args.coverage)
     rules = read_exclusions(args.exclusions)
-    declared = set(re.findall(r"^\s*(c_\w+)\s*:\s*cover\s+property", args.checkers.read_text(), re.M))
+    declared = set(re.findall(r"\b(c_\w+)\s*:\s*cover\s+property", args.checkers.read_text()))
     sources = {}
     regions = {}
 
@@ -130,8 +139,7 @@ def main():
     for point in points:
         kind = point.get("t")
         if kind == "user":
-            name = re.sub(r"g_subch\[\d+\]", "g_subch[*]", point.get("h", ""))
-            covers[name] += point["count"]
+            covers[point_name(point)] += point["count"]
             continue
         if kind not in ("line", "branch"):
             continue
@@ -204,7 +212,7 @@ def main():
         for run in sorted(args.runs.glob("*.dat")):
             for point in parse_points(run):
                 if point.get("t") == "user" and point["count"] > 0:
-                    name = re.sub(r"g_subch\[\d+\]", "g_subch[*]", point.get("h", ""))
+                    name = point_name(point)
                     if run.stem not in hits[name]:
                         hits[name].append(run.stem)
         print("runs that hit each cover point:")
