@@ -134,8 +134,6 @@ module qz_cover_adr (
   cover property (@(posedge i_clk) $fell(i_rst_n) && i_adr);
   c_reset_in_drain :
   cover property (@(posedge i_clk) $fell(i_rst_n) && o_drain);
-  c_request_after_reset :
-  cover property (@(posedge i_clk) $rose(i_rst_n) && i_adr_req);
   c_reset_disabled :
   cover property (@(posedge i_clk) $fell(i_rst_n) && !i_enable);
   c_reset_enabled :
@@ -366,5 +364,18 @@ module qz_cover_axi #(
   cover property (@(posedge i_clk) i_rst_n && i_axi_arvalid && !o_axi_arready);
   c_stall_r :
   cover property (@(posedge i_clk) i_rst_n && o_axi_rvalid && !i_axi_rready);
+
+endmodule
+
+// ADR request held across a reset, seen at the pin because the synchronizer
+// clears its copy during reset
+module qz_cover_top (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_adr_req
+);
+
+  c_adr_across_reset :
+  cover property (@(posedge i_clk) $rose(i_rst_n) && i_adr_req);
 
 endmodule

@@ -96,3 +96,9 @@ bind qz_dmc qz_cover_axi #(
     .o_axi_rvalid (o_axi_rvalid),
     .i_axi_rready (i_axi_rready)
 );
+
+bind qz_dmc qz_cover_top u_cover_top (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_adr_req(i_adr_req)
+);
