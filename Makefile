@@ -118,7 +118,8 @@ test-rh:
 	$(call SEEDED_RUN,rh,dv/unit/rh/tb_qz_rh.f,tb_qz_rh,qz_rh,$(RH_SEEDS))
 
 # Top-level tests on both builds, with the harness built by the simulator and
-# by Verilator, which also serves line and branch coverage
+# by Verilator, which also serves line and branch coverage. The two builds of
+# the Verilator harness are made side by side, because each takes minutes.
 tb-build-sim:
 	@$(MAKE) --no-print-directory TB_BUILD=$(TB_SIM_BUILD) VERILATE="$(SIM_VERILATE)" tb-build
 
@@ -127,7 +128,7 @@ test-top:
 
 test-top-verilator:
 	@rm -f $(COVER_TOP_DIR)/done; mkdir -p $(BUILD)/tb
-	@$(MAKE) --no-print-directory TB_BUILD=$(BUILD)/tb VERILATE=verilator TB_COVERAGE=1 tb-test | \
+	@$(MAKE) --no-print-directory -j2 TB_BUILD=$(BUILD)/tb VERILATE=verilator TB_COVERAGE=1 tb-test | \
 	  tee $(BUILD)/tb/suite.log; status=$${PIPESTATUS[0]}; \
 	  mkdir -p $(COVER_TOP_DIR); \
 	  grep -E '^[0-9]+ passed, [0-9]+ failed' $(BUILD)/tb/suite.log | tail -n 1 >$(COVER_TOP_DIR)/done; \
@@ -142,7 +143,8 @@ COVER_BUILD := $(BUILD)/cover
 COVER_TOP_DIR := $(BUILD)/tb/coverage
 COVER_UNITS := ecc phy-if recovery wq scrub sched rh
 COVER_VFLAGS := --binary --timing --assert --coverage-line --coverage-user --x-assign unique \
-                --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(TB_JOBS)
+                --x-initial unique -Wno-fatal -Wno-lint -Wno-style -j $(TB_JOBS) \
+                --output-split-cfuncs 2000 -CFLAGS -O1
 COVER_ecc := dv/unit/ecc/tb_qz_ecc.f tb_qz_ecc 1
 COVER_phy-if := dv/unit/ecc/tb_qz_phy_if.f tb_qz_phy_if 1
 COVER_recovery := dv/unit/recovery/tb_qz_recovery.f tb_qz_recovery $(RECOVERY_SEEDS)
@@ -154,7 +156,7 @@ COVER_rh := dv/unit/rh/tb_qz_rh.f tb_qz_rh $(RH_SEEDS)
 .PHONY: coverage cover-top cover-units $(addprefix cover-,$(COVER_UNITS))
 
 cover-top:
-	@$(MAKE) --no-print-directory TB_BUILD=$(BUILD)/tb VERILATE=verilator TB_COVERAGE=1 tb-build
+	@$(MAKE) --no-print-directory -j2 TB_BUILD=$(BUILD)/tb VERILATE=verilator TB_COVERAGE=1 tb-build
 	@stamp=$(COVER_TOP_DIR)/done; \
 	if [ -f $$stamp ] && [ $$stamp -nt $(BUILD)/tb/large/tb ] && [ $$stamp -nt $(BUILD)/tb/small/tb ] && \
 	   [ $$stamp -nt dv/tests/tests.txt ]; then \

@@ -117,10 +117,10 @@ layout (outside CI). The tools behind each step, and their versions, are
 listed in `tools/README.rst`. The Python package `galois` is installed by
 `make test` into a virtual environment in `build/`.
 
-In CI, one lane runs `make test` and then `make coverage`, and the other runs
-`make lint`, `make elab`, `make cover-units`, `make formal` and `make mutants`.
-Each lane gets half of the cores that `nproc` reports. The log of each step is
-kept in `build/ci`.
+In CI, one lane runs `make cover-units`, `make test` and then `make
+coverage`, and the other runs `make lint`, `make elab`, `make formal` and
+`make mutants`. Each lane gets half of the cores that `nproc` reports. The log
+of each step is kept in `build/ci`.
 
 ## Measured results
 
