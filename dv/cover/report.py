@@ -29,12 +29,11 @@ def parse_points(path):
 
 
 def point_name(point):
-    """Hierarchy of a cover point. Instances of one point share a count, and
-    their names are joined with a wildcard."""
-    name = point.get("h", "")
-    for escaped, plain in (("__DOT__", "."), ("__BRA__", "["), ("__KET__", "]")):
-        name = name.replace(escaped, plain)
-    return name
+    """Label of a cover point. Every label is declared once, and its instances
+    in every subchannel and both builds count as one point. The merged names of
+    the instances are patterns, so the label is taken from their end."""
+    name = point.get("h", "").replace("__DOT__", ".")
+    return name.rsplit(".", 1)[-1]
 
 
 def rtl_path(name, root):
@@ -204,7 +203,7 @@ def main():
     missed = [name for name, count in sorted(covers.items()) if count == 0]
     for name, count in sorted(covers.items()):
         print(f"  {count:>10}  {name}")
-    found = {name.rsplit(".", 1)[-1] for name in covers}
+    found = set(covers)
 
     # Name the top-level runs that hit each cover point
     if args.runs:
