@@ -99,7 +99,7 @@ testbench, proof and self-test is one test, and each top-level run is one.
 `make coverage` reports line and branch coverage of the RTL, per module and in
 total, and the cover points of the test plan, and fails when the total line or
 branch figure is below 90% or a cover point is missed. The Verilator harness
-is always built with coverage, so the top-level share comes from the
+of `make test` is built with coverage, so the top-level share comes from the
 Verilator run of `make test`, and `make coverage` runs that suite again only
 when its counts are missing or older than the harness. The unit testbenches
 are built again with Verilator for their share (`make cover-units`), because
