@@ -7,7 +7,10 @@ they could show with a failing case. A second review of the plan added the
 cases D1 to D6, and the tests and the synthesis runs found V1 to V6 in
 the design as built. The extension with the recovery engine, the scrubber,
 the row-hammer tracker and the ADR drain with power-down was reviewed in the
-same way before its RTL, which added E1 to E17. Each row below gives the failing case in short, its severity,
+same way before its RTL, which added E1 to E17. The fixes that followed a
+reading of the built code (row ownership against a scheduler livelock,
+per-rank power-down and targeted re-reads of waiting reads) were reviewed
+the same way before their RTL, which added S1 to S5 and Q1 to Q5. Each row below gives the failing case in short, its severity,
 the fix taken into the design or the specification, and the test or run that
 covers it. A test named in the last column is in the test plan (the testbench
 README), and every test and run named there passes in ``make test`` unless
@@ -383,3 +386,108 @@ the row says otherwise.
        thresholds below 24 act as 24 so the trigger point stays at 16 or more.
      - Tracker unit testbench (``make test-rh``), every test and seed, with
        the victim limit checked at RH_THRESHOLD.
+   * - S1
+     - A host read past STARVE_CAP and a write past WRITE_AGE_CAP go to other
+       rows of one bank, with T_RCD 12 and T_RAS 11. The direction turns every
+       cycle, which clears each owner one cycle after its ACT. The write then
+       precharges the read's row before its RD, and the read precharges the
+       write's row before its WR, every 34 cycles without end. An RMW read
+       opened in write mode loses its row in read mode in the same way,
+       although its RD is allowed there.
+     - high
+     - A turn of direction no longer ends ownership. Only the drain does, for
+       host reads and scrub reads. The age limit frees a bank whose owner
+       cannot use it.
+     - Scheduler testbench cases ``rcd_over_ras_one_bank`` (fails on the design
+       without ownership) and ``rcd_over_ras_turns`` (passes with and without
+       the fix, so it does not tell them apart). Top-level tests
+       ``livelock_rcd_ras`` and ``random_timing``. Assertion ``a_bank_progress`` per
+       bank in ``qz_sched``.
+   * - S2
+     - An ADR finds a bank open on a row that a held host read hits, and the
+       full write queue needs other rows of that bank. No write may precharge
+       until it has waited WRITE_AGE_CAP cycles or a forced refresh closes the
+       bank, and the drain runs past its printed bound.
+     - medium
+     - In drain mode the read queue's hits count neither for the precharge
+       rule nor for auto-precharge.
+     - Scheduler testbench case ``drain_behind_read_hit`` (a drain took about
+       58,000 cycles before the fix and 614 after).
+   * - S3
+     - The scrubber owns a row and a host read to that row issues first. No
+       queue entry hits the row, so the host RD carries auto-precharge and
+       closes the scrubber's row. Repeated host reads keep the scrub read from
+       ever reading and hold its round open.
+     - low
+     - A column command to a bank whose row the scrubber owns carries no
+       auto-precharge.
+     - No test of its own. The scrub tests pass.
+   * - S4
+     - A read that has lost its row waits behind another row kept open by a
+       write-queue hit until STARVE_CAP or WRITE_AGE_CAP runs out. That is up
+       to 65,535 counted cycles, more than the progress bound whenever T_MAX is
+       81 or less.
+     - low
+     - The bound adds the larger of the two caps once.
+     - Specification only, with the progress assertion ``a_bank_progress``.
+   * - S5
+     - The specification says that a new trigger needs 16 ACTs of one row. A
+       decoy row whose hashed counters are already at the trigger point
+       triggers on its first ACT and can close the row of the request that
+       opened it.
+     - low
+     - The argument is restated: the triggering row then sits in the table,
+       or its bank has been swept, so its next ACT does not trigger.
+     - Specification only.
+   * - Q1
+     - A read released with its verified bit by the isolation of its line reads
+       again, gets an uncorrectable pair after a device fails and waits again.
+       The bit is never cleared. After a later write to the line the stuck
+       device aliases to a single-bit correction, and the next isolation end
+       of another line releases the aliased data with OKAY.
+     - high
+     - The verified bit is cleared when an entry starts to wait and is set only
+       by the isolation of its own line during that wait.
+     - Assertion in both queues that a correction is released only after an
+       isolation of its line ended within its wait. No top-level test of the
+       sequence, which is listed among the known issues.
+   * - Q2
+     - A refused read is released by an unrelated isolation end, reads again
+       and merges its request. Its refused bit is never cleared, so each
+       further isolation end reads the line again and adds to CE_COUNT beyond
+       the specified bound.
+     - medium
+     - The refused bit is cleared on every release and when the entry loads the
+       request register. A release also clears the register's entry index.
+     - Top-level tests ``ecc_single_bit`` (RDs per line and ``CE_COUNT``
+       within the bound of the Waiting reads section) and ``iso_queue_full``.
+   * - Q3
+     - The isolation queue is full and drops a host request, but the recovery
+       engine has no refusal output. The read waits for an isolation of its
+       line that never comes, while other lines keep isolations running and
+       the safeguard never fires.
+     - high
+     - The recovery engine raises iso_req_refused with ready for every dropped
+       request, scrub requests in the drain included, and an assertion checks
+       it.
+     - Recovery-engine assertions ``a_refused_not_queued`` and
+       ``a_taken_queued``, recovery testbench, top-level test
+       ``iso_queue_full``.
+   * - Q4
+     - A WR read-out and a discarded RMW return free two write-queue slots in
+       one cycle. A per-rank count that takes one decrement per cycle stays
+       high, and its rank never enters power-down again.
+     - medium
+     - None needed. The case does not hold, because a queue frees at most one
+       entry per cycle, which the specification now states.
+     - Assertion that each rank's count equals the valid entries of that
+       rank, in every test.
+   * - Q5
+     - The per-rank pending outputs drive power-down, but the power-down text
+       of the same tree still has any request wake every rank.
+     - low
+     - The per-rank power-down text lands together with the per-rank pending
+       outputs.
+     - Both texts landed together. Top-level tests ``power_down`` and
+       ``power_down_per_rank``, scheduler testbench case
+       ``power_down_rank0_only``.
