@@ -19,6 +19,7 @@ module qz_phy_if
     input  logic                      i_phy_init_done,
     output logic                      o_init_done,
     output logic                      o_idle,
+    output logic      [NUM_RANKS-1:0] o_rank_idle,
 
     // Scheduler, write queue and recovery engine
     input  row_issue_t                   i_row_issue,
@@ -227,6 +228,35 @@ module qz_phy_if
   // Report idle only once the last write data has left for the PHY
   assign o_idle = !col_valid_r && wr_due_r == '0 && !wr_second_r && wr_count_r == '0
       && !o_phy_wrdata_valid && rd_count_r == '0;
+
+  // Follow the reads in flight and the write data due of each rank
+  // A rank's write data has left once WL_MAX + 2 cycles have passed since its
+  // last WR, the same margin that the subchannel's idle takes from wr_due_r.
+  logic [NUM_RANKS-1:0][RD_CNT_W-1:0] rank_rd_count_r;
+  logic [NUM_RANKS-1:0][  WL_MAX+1:0] rank_wr_due_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rank_rd_count_r <= '0;
+      rank_wr_due_r   <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        rank_rd_count_r[r] <= rank_rd_count_r[r]
+            + RD_CNT_W'(rd_issue && (i_col_issue.rank == RANK_W'(r)))
+            - RD_CNT_W'(rdata_accept && (rd_head.addr.rank == RANK_W'(r)));
+        rank_wr_due_r[r] <= {
+          rank_wr_due_r[r][WL_MAX:0], wr_issue && (i_col_issue.rank == RANK_W'(r))
+        };
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      o_rank_idle[r] = (rank_rd_count_r[r] == '0) && (rank_wr_due_r[r] == '0) &&
+          !(col_valid_r && (col_rank_r == RANK_W'(r)));
+    end
+  end
 
   // Count each WR's age from the cycle it is on the port
   assign wr_issue = i_col_issue.valid && i_col_issue.cmd == COL_WR;
@@ -599,6 +629,15 @@ module qz_phy_if
   a_rd_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_issue |-> o_rd_credit_ok)
   else $error("RD issued without a read credit");
+
+  a_rank_rd_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rdata_accept |-> rank_rd_count_r[rd_head.addr.rank] != '0)
+  else $error("read data for rank %0d with no read of it in flight", rd_head.addr.rank);
+
+  a_rank_idle_reads :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) &o_rank_idle |-> rd_count_r == '0)
+  else $error("every rank idle with reads in flight");
 
   a_rd_burst_pairs :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rdata_accept |=> rdata_valid_r)

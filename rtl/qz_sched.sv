@@ -81,7 +81,7 @@ module qz_sched
     input  logic                            i_drain,
     input  logic                            i_drain_idle,
     input  logic         [   PD_IDLE_W-1:0] i_pd_idle,
-    input  logic                            i_phy_idle,
+    input  logic         [   NUM_RANKS-1:0] i_phy_rank_idle,
     output power_state_t                    o_power_state,
     output logic                            o_sr_done,
     // PHY interface
@@ -317,16 +317,21 @@ module qz_sched
   logic [TIMING_GROUPS-1:0][TIMING_W-1:0] group_longest_r;
 
   always_ff @(posedge i_clk) begin
-    group_longest_r[0] <= longest_of(i_timing.rcd, i_timing.rp, i_timing.ras, i_timing.rc,
-                                     i_timing.rtp);
-    group_longest_r[1] <= longest_of(i_timing.wr, i_timing.rrd_s, i_timing.rrd_l, i_timing.faw,
-                                     i_timing.ccd_s);
-    group_longest_r[2] <= longest_of(i_timing.ccd_l, i_timing.ccd_l_wr, i_timing.wtr_s,
-                                     i_timing.wtr_l, i_timing.rtw);
-    group_longest_r[3] <= longest_of(i_timing.rtrs, i_timing.rfc, i_timing.rfcsb,
-                                     i_timing.refsbrd, i_timing.xp);
-    group_longest_r[4] <= longest_of(i_timing.xs, i_timing.cksre, i_timing.cpded, i_timing.pd,
-                                     i_timing.wl);
+    group_longest_r[0] <= longest_of(
+        i_timing.rcd, i_timing.rp, i_timing.ras, i_timing.rc, i_timing.rtp
+    );
+    group_longest_r[1] <= longest_of(
+        i_timing.wr, i_timing.rrd_s, i_timing.rrd_l, i_timing.faw, i_timing.ccd_s
+    );
+    group_longest_r[2] <= longest_of(
+        i_timing.ccd_l, i_timing.ccd_l_wr, i_timing.wtr_s, i_timing.wtr_l, i_timing.rtw
+    );
+    group_longest_r[3] <= longest_of(
+        i_timing.rtrs, i_timing.rfc, i_timing.rfcsb, i_timing.refsbrd, i_timing.xp
+    );
+    group_longest_r[4] <= longest_of(
+        i_timing.xs, i_timing.cksre, i_timing.cpded, i_timing.pd, i_timing.wl
+    );
   end
 
   // A queued request can wait the longest timing without a candidate, and a
@@ -338,10 +343,15 @@ module qz_sched
   logic [OWN_W-1:0] own_limit_r;
 
   always_ff @(posedge i_clk) begin
-    longest_r     <= longest_of(group_longest_r[0], group_longest_r[1], group_longest_r[2],
-                                group_longest_r[3], group_longest_r[4]);
+    longest_r <= longest_of(
+        group_longest_r[0],
+        group_longest_r[1],
+        group_longest_r[2],
+        group_longest_r[3],
+        group_longest_r[4]
+    );
     quiet_limit_r <= QUIET_W'(longest_r) + QUIET_W'(QUIET_MARGIN);
-    own_limit_r   <= OWN_W'(i_timing.rcd) + OWN_W'(longest_r) + OWN_W'(QUIET_MARGIN);
+    own_limit_r <= OWN_W'(i_timing.rcd) + OWN_W'(longest_r) + OWN_W'(QUIET_MARGIN);
   end
 
   // Find ranks with work of any requester
@@ -398,7 +408,7 @@ module qz_sched
 
       // Power-down needs a rank with nothing queued, open or owed
       rank_idle[r] = serving && !i_drain && !rank_pending[r] && !rank_wanted[r] && !aux_wanted[r] &&
-          !rank_open[r] && i_phy_idle && !ref_valid[r] && !ref_owed[r];
+          !rank_open[r] && i_phy_rank_idle[r] && !ref_valid[r] && !ref_owed[r];
       rank_wake[r] = rank_pending[r] || rank_wanted[r] || aux_wanted[r] || ref_owed[r];
     end
   end
@@ -687,8 +697,9 @@ module qz_sched
 
     // A rank leaves self-refresh with no refresh debt
     a_no_debt_after_self_refresh :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        $fell(self_refresh[r]) |-> !ref_owed[r] && !ref_forced[r])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+        self_refresh[r]
+    ) |-> !ref_owed[r] && !ref_forced[r])
     else $error("rank %0d left self-refresh with a refresh owed", r);
   end
 
@@ -791,8 +802,14 @@ module qz_sched
       a_bank_progress :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           watch_counted[q][b] |-> (watch_count_r[q][b] < progress_bound_r))
-      else $error("request %0d of queue %0d waited %0d counted cycles on bank %0d",
-                  watch_idx_r[q][b], q, watch_count_r[q][b], b);
+      else
+        $error(
+            "request %0d of queue %0d waited %0d counted cycles on bank %0d",
+            watch_idx_r[q][b],
+            q,
+            watch_count_r[q][b],
+            b
+        );
 `endif
 
       // The same bound as one expression, which the formal tools take

@@ -154,7 +154,7 @@ module tb_sched;
       .i_drain          (drain),
       .i_drain_idle     (drain_idle),
       .i_pd_idle        (pd_idle),
-      .i_phy_idle       (phy_idle),
+      .i_phy_rank_idle  ({NUM_RANKS{phy_idle}}),
       .o_power_state    (power_state),
       .o_sr_done        (sr_done)
   );
