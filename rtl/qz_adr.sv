@@ -124,8 +124,11 @@ module qz_adr #(
 `ifndef SYNTHESIS
   // Done needs a request held for two cycles, and falls the cycle after it
   a_done_within_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_adr_done |-> $past(i_adr_req) && $past(i_adr_req, 2))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adr_done |-> $past(
+      i_adr_req
+  ) && $past(
+      i_adr_req, 2
+  ))
   else $error("ADR done without a request held since two cycles");
 
   a_unstarted_done :

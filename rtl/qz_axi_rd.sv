@@ -408,8 +408,9 @@ module qz_axi_rd
 
   // The AR queue does not grow while acceptance is off
   a_no_accept_when_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_accept |=> u_ar_fifo.count_r <= $past(u_ar_fifo.count_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_accept |=> u_ar_fifo.count_r <= $past(
+      u_ar_fifo.count_r
+  ))
   else $error("AR taken while acceptance is off");
 
   a_segment_nonempty :

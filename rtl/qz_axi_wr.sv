@@ -367,8 +367,9 @@ module qz_axi_wr
 
   // The AW queue does not grow while acceptance is off
   a_no_accept_when_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_accept |=> u_aw_fifo.count_r <= $past(u_aw_fifo.count_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_accept |=> u_aw_fifo.count_r <= $past(
+      u_aw_fifo.count_r
+  ))
   else $error("AW taken while acceptance is off");
 
   a_token_strobe :

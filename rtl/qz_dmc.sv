@@ -433,10 +433,17 @@ module qz_dmc
         g_subch[s].u_subch.rh_act_block != '0;
 
     a_drain_idle_without_work :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $rose(drain_idle[s]) |-> !write_pending[s] && !iso_pending[s] && !mitig_pending[s])
-    else $error("drain-idle of subchannel %0d rose with work left: write %0b, isolation %0b, mitigation %0b",
-                s, write_pending[s], iso_pending[s], mitig_pending[s]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+        drain_idle[s]
+    ) |-> !write_pending[s] && !iso_pending[s] && !mitig_pending[s])
+    else
+      $error(
+          "drain-idle of subchannel %0d rose with work left: write %0b, isolation %0b, mitigation %0b",
+          s,
+          write_pending[s],
+          iso_pending[s],
+          mitig_pending[s]
+      );
   end
 
   // ADR done after a drain means every rank sleeps and no work is left
@@ -455,8 +462,11 @@ module qz_dmc
   // No burst enters the front end while acceptance is off or in ADR
   a_no_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(enable && (&subch_running)) || adr_req
-    |=> u_fe.u_wr.u_aw_fifo.count_r <= $past(u_fe.u_wr.u_aw_fifo.count_r) &&
-        u_fe.u_rd.u_ar_fifo.count_r <= $past(u_fe.u_rd.u_ar_fifo.count_r))
+    |=> u_fe.u_wr.u_aw_fifo.count_r <= $past(
+      u_fe.u_wr.u_aw_fifo.count_r
+  ) && u_fe.u_rd.u_ar_fifo.count_r <= $past(
+      u_fe.u_rd.u_ar_fifo.count_r
+  ))
   else $error("AW or AR accepted while the controller does not accept requests");
 
   // Idle status only when every accepted read has been answered and no host

@@ -308,13 +308,11 @@ module qz_fe
   end
 
   a_wr_idle_all_passed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_wr_idle |-> aw_taken_r == aw_passed_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_idle |-> aw_taken_r == aw_passed_r)
   else $error("write path idle with an accepted write still in it");
 
   a_rd_idle_all_answered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_rd_idle |-> ar_taken_r == r_last_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_idle |-> ar_taken_r == r_last_r)
   else $error("read path idle with an accepted read not answered");
 `endif
 

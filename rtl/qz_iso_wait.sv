@@ -6,38 +6,38 @@ module qz_iso_wait
     parameter  int ENTRIES = 64,
     localparam int IDX_W   = ENTRIES > 1 ? $clog2(ENTRIES) : 1
 ) (
-    input  logic                      i_clk,
-    input  logic                      i_rst_n,
-    input  dram_addr_t  [ENTRIES-1:0] i_entry_addr,
-    input  logic        [ENTRIES-1:0] i_waiting,
-    input  logic        [ENTRIES-1:0] i_leave,
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input dram_addr_t [ENTRIES-1:0] i_entry_addr,
+    input logic       [ENTRIES-1:0] i_waiting,
+    input logic       [ENTRIES-1:0] i_leave,
 
     // Entry that decides to wait in this cycle, and whether its request is
     // refused at once (register busy, or no request sent)
-    input  logic                      i_wait,
-    input  logic        [  IDX_W-1:0] i_wait_idx,
-    input  logic                      i_wait_refused,
+    input logic             i_wait,
+    input logic [IDX_W-1:0] i_wait_idx,
+    input logic             i_wait_refused,
 
     // Request register and the recovery engine
-    input  logic                      i_req_load,
-    input  logic                      i_req_valid,
-    input  logic                      i_req_ready,
-    input  logic                      i_req_refused,
-    input  logic                      i_iso_busy,
-    input  line_bcast_t               i_iso_done,
+    input logic        i_req_load,
+    input logic        i_req_valid,
+    input logic        i_req_ready,
+    input logic        i_req_refused,
+    input logic        i_iso_busy,
+    input line_bcast_t i_iso_done,
     // Only the rank of a new mark is read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mark_set_t                 i_mark_set,
+    input mark_set_t   i_mark_set,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Entries released in this cycle, and those of the ending line
-    output logic        [ENTRIES-1:0] o_release,
-    output logic        [ENTRIES-1:0] o_line_hit,
-    output logic        [ENTRIES-1:0] o_refused,
-    output logic        [  IDX_W-1:0] o_owner,
-    output logic                      o_owner_valid,
-    output logic                      o_again,
-    output logic                      o_again_verified
+    output logic [ENTRIES-1:0] o_release,
+    output logic [ENTRIES-1:0] o_line_hit,
+    output logic [ENTRIES-1:0] o_refused,
+    output logic [  IDX_W-1:0] o_owner,
+    output logic               o_owner_valid,
+    output logic               o_again,
+    output logic               o_again_verified
 );
 
   logic [ENTRIES-1:0] refused_r;
@@ -63,21 +63,21 @@ module qz_iso_wait
 
   // Find the entry whose request the engine refuses now; the index is let go
   // when its entry leaves the wait, so a late refusal reaches no other entry
-  assign owner_hot  = owner_valid_r ? ENTRIES'(1) << owner_r : '0;
+  assign owner_hot = owner_valid_r ? ENTRIES'(1) << owner_r : '0;
   assign refuse_now = i_req_valid && i_req_ready && i_req_refused ? owner_hot : '0;
-  assign any_end    = i_iso_done.valid ? refused_r | refuse_now : '0;
+  assign any_end = i_iso_done.valid ? refused_r | refuse_now : '0;
 
   // Release every waiting entry when no isolation is left and no request
   // waits, so a lost request cannot keep its entry waiting
   assign stranded = !i_iso_busy && !i_req_valid;
 
-  assign o_release  = i_waiting & (line_hit | rank_hit | any_end | {ENTRIES{stranded}});
+  assign o_release = i_waiting & (line_hit | rank_hit | any_end | {ENTRIES{stranded}});
   assign o_line_hit = line_hit;
-  assign o_refused  = refused_r;
+  assign o_refused = refused_r;
 
   // A wait decided in the cycle of a release event would miss it
-  assign wait_line_hit    = line_hit[i_wait_idx];
-  assign wait_rank_hit    = rank_hit[i_wait_idx];
+  assign wait_line_hit = line_hit[i_wait_idx];
+  assign wait_rank_hit = rank_hit[i_wait_idx];
   assign o_again          = i_wait && (wait_line_hit || wait_rank_hit
       || (i_iso_done.valid && i_wait_refused));
   assign o_again_verified = wait_line_hit;
@@ -115,8 +115,7 @@ module qz_iso_wait
   // its rank always ends it
   for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
     a_wait_cause :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_waiting[e] |=> i_waiting[e] || $past(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_waiting[e] |=> i_waiting[e] || $past(
         i_iso_done.valid || i_mark_set.valid || !i_iso_busy || i_req_valid && i_req_ready
             || i_leave[e]
     ))

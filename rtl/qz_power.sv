@@ -216,8 +216,13 @@ module qz_power
     a_urgent_served :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         urgent_wait_r[r] <= URGENT_WAIT_W'(URGENT_WAIT))
-    else $error("power command %s of rank %0d waited %0d cycles", urgent_cmd[r].name(), r,
-                urgent_wait_r[r]);
+    else
+      $error(
+          "power command %s of rank %0d waited %0d cycles",
+          urgent_cmd[r].name(),
+          r,
+          urgent_wait_r[r]
+      );
 
     a_pde_after_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

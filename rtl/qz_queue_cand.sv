@@ -27,19 +27,19 @@ module qz_queue_cand
     output logic        [     ENTRIES-1:0] o_sel
 );
 
-  logic                   held_r;
-  logic                   held_nxt;
-  logic [      IDX_W-1:0] idx_r;
-  logic [      IDX_W-1:0] idx_nxt;
-  dram_addr_t             addr_r;
-  dram_addr_t             addr_nxt;
-  logic                   open_r;
-  logic                   open_nxt;
-  logic [    ENTRIES-1:0] sel_r;
-  logic [    ENTRIES-1:0] sel_nxt;
-  logic [      IDX_W-1:0] pick;
-  logic                   open_now;
-  logic                   hit_now;
+  logic                     held_r;
+  logic                     held_nxt;
+  logic       [  IDX_W-1:0] idx_r;
+  logic       [  IDX_W-1:0] idx_nxt;
+  dram_addr_t               addr_r;
+  dram_addr_t               addr_nxt;
+  logic                     open_r;
+  logic                     open_nxt;
+  logic       [ENTRIES-1:0] sel_r;
+  logic       [ENTRIES-1:0] sel_nxt;
+  logic       [  IDX_W-1:0] pick;
+  logic                     open_now;
+  logic                     hit_now;
 
   // Index of the one-hot grant
   always_comb begin
@@ -96,8 +96,8 @@ module qz_queue_cand
   // bank lookups off the path into the scheduler. The entry flags are read
   // through the one-hot copy of the index, because a binary index fans out to
   // every entry.
-  assign open_now = i_bank_state[{addr_r.rank, addr_r.bg, addr_r.bank}].open;
-  assign hit_now  = ROW && |(sel_r & i_row_hit) && open_now;
+  assign open_now       = i_bank_state[{addr_r.rank, addr_r.bg, addr_r.bank}].open;
+  assign hit_now        = ROW && |(sel_r & i_row_hit) && open_now;
 
   assign o_valid        = |(sel_r & i_ready) && i_enable && open_now == open_r && !hit_now;
   assign o_idx          = idx_r;

@@ -6,21 +6,21 @@ module qz_rank_count
     parameter int NUM_RANKS = 2,
     parameter int ENTRIES   = 64
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_insert,
-    input  logic        [     RANK_W-1:0] i_insert_rank,
-    input  logic                          i_free,
-    input  logic        [     RANK_W-1:0] i_free_rank,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_insert,
+    input  logic       [   RANK_W-1:0] i_insert_rank,
+    input  logic                       i_free,
+    input  logic       [   RANK_W-1:0] i_free_rank,
     // A second free that is decided late in the cycle
-    input  logic                          i_late_free,
-    input  logic        [     RANK_W-1:0] i_late_rank,
+    input  logic                       i_late_free,
+    input  logic       [   RANK_W-1:0] i_late_rank,
     // Entries, for the check of the counts only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic        [    ENTRIES-1:0] i_entry_valid,
-    input  dram_addr_t  [    ENTRIES-1:0] i_entry_addr,
+    input  logic       [  ENTRIES-1:0] i_entry_valid,
+    input  dram_addr_t [  ENTRIES-1:0] i_entry_addr,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic        [  NUM_RANKS-1:0] o_pending
+    output logic       [NUM_RANKS-1:0] o_pending
 );
 
   localparam int CNT_W = $clog2(ENTRIES + 1);
@@ -83,8 +83,14 @@ module qz_rank_count
       if (i_rst_n && !$isunknown(i_entry_valid)) begin
         a_count_entries :
         assert final (int'(count_r[r]) == held && pending_r[r] == (held != 0))
-        else $error("rank %0d count %0d and pending flag %0d, %0d entries valid", r,
-                    count_r[r], pending_r[r], held);
+        else
+          $error(
+              "rank %0d count %0d and pending flag %0d, %0d entries valid",
+              r,
+              count_r[r],
+              pending_r[r],
+              held
+          );
       end
     end
   end

@@ -674,8 +674,7 @@ module qz_recovery
   end
 
   a_start_of_queued_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   $rose(o_blk.valid) |-> blk_was_queued)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_blk.valid) |-> blk_was_queued)
   else $error("isolation started for a line that was not queued");
 
   a_one_outstanding_read :
@@ -695,17 +694,16 @@ module qz_recovery
   // A request follows the bank table: a column command on the open row, an
   // ACT to a closed bank, a PRE to a bank open on another row
   a_col_request_on_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rec_col.valid && line_bank == $past(line_bank) |->
-                   line_bank.open && line_bank.row == o_rec_col.addr.row)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_col.valid && line_bank == $past(
+      line_bank
+  ) |-> line_bank.open && line_bank.row == o_rec_col.addr.row)
   else $error("column request to a bank that is not open on its row");
 
   a_row_request_needed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rec_row.valid && line_bank == $past(line_bank) |->
-                   (o_rec_row.cmd == ROW_ACT && !line_bank.open) ||
-                   (o_rec_row.cmd == ROW_PRE && line_bank.open &&
-                    line_bank.row != o_rec_row.addr.row))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_row.valid && line_bank == $past(
+      line_bank
+  ) |-> (o_rec_row.cmd == ROW_ACT && !line_bank.open) ||
+      (o_rec_row.cmd == ROW_PRE && line_bank.open && line_bank.row != o_rec_row.addr.row))
   else $error("row request that its bank does not need");
 
   a_request_under_block :

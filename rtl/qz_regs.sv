@@ -461,7 +461,7 @@ module qz_regs
     end
   end
 
-  assign o_apb_pready  = live_r;
+  assign o_apb_pready = live_r;
   assign o_apb_prdata  = prdata_r | (log_read_r[0] ? log_head_data0 : '0) |
       (log_read_r[1] ? log_head_data1 : '0);
   assign o_apb_pslverr = pslverr_r;
@@ -794,14 +794,18 @@ module qz_regs
   // The interrupt rises only on an event or an enable, and falls only when
   // software clears or disables its cause
   a_irq_rises_on_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_irq) |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_irq
+  ) |-> $past(
       ce_event || ue_event || mark_rise || overflow_event || (i_adr_done && !adr_done_r) ||
       isolation_event || sweep_event || (wr_commit && addr == REG_INT_ENABLE)
   ))
   else $error("interrupt raised without an event or an enable");
 
   a_irq_falls_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(o_irq) |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+      o_irq
+  ) |-> $past(
       wr_commit && (addr == REG_INT_STATUS || addr == REG_INT_ENABLE)
   ))
   else $error("interrupt dropped without a write to its status or enable");

@@ -122,11 +122,11 @@ module qz_rq
   logic       [      DEPTH-1:0]            blk_hit_r;
   logic       [      DEPTH-1:0]            release_hit;
   logic       [      DEPTH-1:0]            line_hit;
-  logic       [    WAITS_W-1:0]            waits_r         [DEPTH];
-  logic       [    WAITS_W-1:0]            waits_nxt       [DEPTH];
-  wait_t                                   wait_r          [DEPTH];
-  wait_t                                   wait_nxt        [DEPTH];
-  slot_t                                   fwd_slot_r      [DEPTH];
+  logic       [    WAITS_W-1:0]            waits_r            [DEPTH];
+  logic       [    WAITS_W-1:0]            waits_nxt          [DEPTH];
+  wait_t                                   wait_r             [DEPTH];
+  wait_t                                   wait_nxt           [DEPTH];
+  slot_t                                   fwd_slot_r         [DEPTH];
   dram_addr_t [      DEPTH-1:0]            addr_r;
 
   // Per-entry conditions
@@ -460,8 +460,8 @@ module qz_rq
   // DRAM lines have the return port; forwards fill the cycles between them.
   // A host line that is read again or waits still holds the port for its
   // cycle, which keeps the entry lookups of the verdict off the forward load.
-  assign skid_pop        = skid_valid && !dec_host;
-  assign ret_valid_nxt   = dec_deliver || skid_pop;
+  assign skid_pop      = skid_valid && !dec_host;
+  assign ret_valid_nxt = dec_deliver || skid_pop;
 
   always_comb begin
     if (dec_host) begin

@@ -11,7 +11,7 @@ module qz_sched_arb
     input  logic                                             i_serving,
     input  logic                                             i_write_mode,
     input  logic                                             i_drain,
-    input  logic        [      OWN_W-1:0]                   i_own_limit,
+    input  logic        [       OWN_W-1:0]                   i_own_limit,
     input  logic                                             i_rd_credit_ok,
     input  line_bcast_t                                      i_blk,
     // The row of a column request is checked here, the column of a row request is not
@@ -450,12 +450,12 @@ module qz_sched_arb
   logic [NUM_BANK_IDX-1:0] host_pre_ok;
   logic [NUM_BANK_IDX-1:0] scrub_pre_ok;
 
-  assign rh_act_ok   = i_can_act & awake;
-  assign rh_pre_ok   = i_can_pre & awake;
-  assign rec_act_ok  = rh_act_ok & ~i_rh_act_block & {NUM_BANK_IDX{!i_rh_mitig_only}};
-  assign rec_pre_ok  = rh_pre_ok & ~i_rh_act_block;
-  assign low_act_ok  = rec_act_ok & ~held_rec;
-  assign low_pre_ok  = rec_pre_ok & ~held_rec;
+  assign rh_act_ok = i_can_act & awake;
+  assign rh_pre_ok = i_can_pre & awake;
+  assign rec_act_ok = rh_act_ok & ~i_rh_act_block & {NUM_BANK_IDX{!i_rh_mitig_only}};
+  assign rec_pre_ok = rh_pre_ok & ~i_rh_act_block;
+  assign low_act_ok = rec_act_ok & ~held_rec;
+  assign low_pre_ok = rec_pre_ok & ~held_rec;
   assign host_pre_ok = low_pre_ok & ~fresh & ~own_valid_r;
   assign scrub_pre_ok = low_pre_ok & ~own_valid_r;
 
@@ -682,14 +682,23 @@ module qz_sched_arb
   a_col_reaches_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_col_issue.valid |-> i_bank_state[col_bank].open && (i_bank_state[col_bank].row == col_row))
-  else $error("column command to bank %0d reaches row %0h, wanted %0h", col_bank,
-              i_bank_state[col_bank].row, col_row);
+  else
+    $error(
+        "column command to bank %0d reaches row %0h, wanted %0h",
+        col_bank,
+        i_bank_state[col_bank].row,
+        col_row
+    );
 
   // An ACT leaves its bank open on its row
   a_act_opens_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_is_act |=> i_bank_state[$past(row_bank)].open &&
-      (i_bank_state[$past(row_bank)].row == $past(o_row_issue.row)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_act |=> i_bank_state[$past(
+      row_bank
+  )].open && (i_bank_state[$past(
+      row_bank
+  )].row == $past(
+      o_row_issue.row
+  )))
   else $error("ACT did not leave its bank open on its row");
 
   a_col_rank_free :

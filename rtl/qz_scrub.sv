@@ -428,8 +428,9 @@ module qz_scrub
   end
 
   a_stopped_no_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(stopped) && stopped |-> !col_r.valid && !row_r.valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      stopped
+  ) && stopped |-> !col_r.valid && !row_r.valid)
   else $error("scrub request formed while scrubbing is stopped");
 
   a_below_capacity :

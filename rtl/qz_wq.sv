@@ -133,13 +133,13 @@ module qz_wq
   logic       [      DEPTH-1:0] line_hit;
   logic       [      DEPTH-1:0] poison_r;
   logic       [      DEPTH-1:0] poison_nxt;
-  fwd_cnt_t                     fwd_cnt_r       [DEPTH];
-  fwd_cnt_t                     fwd_cnt_nxt     [DEPTH];
-  wait_t                        wait_r          [DEPTH];
-  wait_t                        wait_nxt        [DEPTH];
+  fwd_cnt_t                     fwd_cnt_r          [DEPTH];
+  fwd_cnt_t                     fwd_cnt_nxt        [DEPTH];
+  wait_t                        wait_r             [DEPTH];
+  wait_t                        wait_nxt           [DEPTH];
   dram_addr_t [      DEPTH-1:0] addr_r;
-  line_strb_t                   strb_r          [DEPTH];
-  line_strb_t                   strb_nxt        [DEPTH];
+  line_strb_t                   strb_r             [DEPTH];
+  line_strb_t                   strb_nxt           [DEPTH];
 
   // Per-entry conditions
   logic       [      DEPTH-1:0] full_r;
@@ -611,37 +611,37 @@ module qz_wq
   );
 
   qz_wq_pick u_pick (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_alloc_valid  (wr_alloc),
-      .i_alloc_idx    (free_slot),
-      .i_entry_addr   (addr_r),
-      .i_valid        (valid_r),
-      .i_issued       (issued_r),
-      .i_complete     (complete),
-      .i_busy         (busy),
-      .i_needs_rmw    (needs_rmw),
-      .i_row_hit      (row_hit),
-      .i_aged         (aged),
-      .i_fwd_pend     (fwd_pend),
-      .i_blk_hit      (blk_hit_r),
-      .i_wr_cand_busy (wr_cand_busy),
-      .i_bank_state   (i_bank_state),
-      .i_can_act      (i_can_act),
-      .i_can_pre      (i_can_pre),
-      .i_can_rd       (i_can_rd),
-      .i_can_wr       (i_can_wr),
-      .i_bank_has_hit (i_bank_has_hit),
-      .i_write_mode   (i_write_mode),
-      .o_wr_col_cand  (o_wr_col_cand),
-      .i_wr_col_take  (i_wr_col_take),
-      .o_rmw_col_cand (o_rmw_col_cand),
-      .i_rmw_col_take (i_rmw_col_take),
-      .o_wq_row_cand  (o_wq_row_cand),
-      .i_wq_row_take  (i_wq_row_take),
-      .o_wr_cand_sel  (wr_cand_sel),
-      .o_wr_cand_idx  (wr_cand_idx),
-      .o_rmw_cand_idx (rmw_cand_idx)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_alloc_valid (wr_alloc),
+      .i_alloc_idx   (free_slot),
+      .i_entry_addr  (addr_r),
+      .i_valid       (valid_r),
+      .i_issued      (issued_r),
+      .i_complete    (complete),
+      .i_busy        (busy),
+      .i_needs_rmw   (needs_rmw),
+      .i_row_hit     (row_hit),
+      .i_aged        (aged),
+      .i_fwd_pend    (fwd_pend),
+      .i_blk_hit     (blk_hit_r),
+      .i_wr_cand_busy(wr_cand_busy),
+      .i_bank_state  (i_bank_state),
+      .i_can_act     (i_can_act),
+      .i_can_pre     (i_can_pre),
+      .i_can_rd      (i_can_rd),
+      .i_can_wr      (i_can_wr),
+      .i_bank_has_hit(i_bank_has_hit),
+      .i_write_mode  (i_write_mode),
+      .o_wr_col_cand (o_wr_col_cand),
+      .i_wr_col_take (i_wr_col_take),
+      .o_rmw_col_cand(o_rmw_col_cand),
+      .i_rmw_col_take(i_rmw_col_take),
+      .o_wq_row_cand (o_wq_row_cand),
+      .i_wq_row_take (i_wq_row_take),
+      .o_wr_cand_sel (wr_cand_sel),
+      .o_wr_cand_idx (wr_cand_idx),
+      .o_rmw_cand_idx(rmw_cand_idx)
   );
 
   // Status

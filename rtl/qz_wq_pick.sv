@@ -50,28 +50,28 @@ module qz_wq_pick
 
   typedef logic [WQ_IDX_W-1:0] slot_t;
 
-  bank_idx_t [DEPTH-1:0]            bank;
-  logic      [DEPTH-1:0]            bank_open;
-  logic      [DEPTH-1:0]            hit_eff;
-  logic      [DEPTH-1:0]            row_need;
-  logic      [PICKS-1:0][DEPTH-1:0] pick_req;
-  logic      [PICKS-1:0][DEPTH-1:0] pick_grant;
-  logic                             wr_valid;
-  slot_t                            wr_idx;
-  dram_addr_t                       wr_addr;
-  logic                             wr_urgent;
-  logic      [DEPTH-1:0]            wr_sel_r;
-  logic                             rmw_valid;
-  slot_t                            rmw_idx;
-  dram_addr_t                       rmw_addr;
-  logic                             rmw_urgent;
-  logic      [DEPTH-1:0]            rmw_sel_r;
-  logic                             row_valid;
-  slot_t                            row_idx;
-  dram_addr_t                       row_addr;
-  logic                             row_urgent;
-  logic                             row_pre;
-  logic      [DEPTH-1:0]            row_sel_r;
+  bank_idx_t  [DEPTH-1:0]            bank;
+  logic       [DEPTH-1:0]            bank_open;
+  logic       [DEPTH-1:0]            hit_eff;
+  logic       [DEPTH-1:0]            row_need;
+  logic       [PICKS-1:0][DEPTH-1:0] pick_req;
+  logic       [PICKS-1:0][DEPTH-1:0] pick_grant;
+  logic                              wr_valid;
+  slot_t                             wr_idx;
+  dram_addr_t                        wr_addr;
+  logic                              wr_urgent;
+  logic       [DEPTH-1:0]            wr_sel_r;
+  logic                              rmw_valid;
+  slot_t                             rmw_idx;
+  dram_addr_t                        rmw_addr;
+  logic                              rmw_urgent;
+  logic       [DEPTH-1:0]            rmw_sel_r;
+  logic                              row_valid;
+  slot_t                             row_idx;
+  dram_addr_t                        row_addr;
+  logic                              row_urgent;
+  logic                              row_pre;
+  logic       [DEPTH-1:0]            row_sel_r;
 
   // Derive the bank conditions of each entry
   always_comb begin
@@ -166,25 +166,25 @@ module qz_wq_pick
       .ENTRIES(DEPTH),
       .ROW    (1'b1)
   ) u_row_cand (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_grant       (pick_grant[PICK_ROW]),
-      .i_entry_addr  (i_entry_addr),
-      .i_entry_open  (bank_open),
-      .i_entry_live  (i_valid),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_grant(pick_grant[PICK_ROW]),
+      .i_entry_addr(i_entry_addr),
+      .i_entry_open(bank_open),
+      .i_entry_live(i_valid),
       .i_ready       (i_valid & ~i_issued & (i_complete | i_needs_rmw)
           & ({DEPTH{i_write_mode}} | i_needs_rmw)),
-      .i_urgent      (i_aged | i_fwd_pend),
-      .i_row_hit     (i_row_hit),
-      .i_enable      (1'b1),
-      .i_bank_state  (i_bank_state),
-      .i_take        (i_wq_row_take),
-      .o_valid       (row_valid),
-      .o_idx         (row_idx),
-      .o_addr        (row_addr),
-      .o_urgent      (row_urgent),
+      .i_urgent(i_aged | i_fwd_pend),
+      .i_row_hit(i_row_hit),
+      .i_enable(1'b1),
+      .i_bank_state(i_bank_state),
+      .i_take(i_wq_row_take),
+      .o_valid(row_valid),
+      .o_idx(row_idx),
+      .o_addr(row_addr),
+      .o_urgent(row_urgent),
       .o_open_at_pick(row_pre),
-      .o_sel         (row_sel_r)
+      .o_sel(row_sel_r)
   );
 
   always_comb begin
