@@ -1210,8 +1210,8 @@ Power-down
 ----------
 
 With ``PD_IDLE`` not zero, a rank with no queued request, no request of any
-other requester, no read in flight at the PHY, no write data pending and every
-bank closed, for ``PD_IDLE`` consecutive cycles, is sent PDE once ``T_RP`` and
+other requester, no read of its own in flight at the PHY, no write data of its
+own pending and every bank closed, for ``PD_IDLE`` consecutive cycles, is sent PDE once ``T_RP`` and
 ``T_RFC`` or ``T_RFCSB`` allow. The rank leaves power-down by PDX, no earlier
 than ``T_CPDED`` and ``T_PD`` after PDE, as soon as any requester needs it, a
 refresh falls due, or an ADR starts. No command goes to the rank for ``T_XP``
@@ -1221,9 +1221,10 @@ Each queue reports for every rank whether it holds a request for that rank,
 including reads that wait for an isolation and RMW reads. A rank enters
 power-down only when neither queue of its subchannel holds a request for it,
 and a queued request wakes only the rank it needs. The other requesters name
-their rank in the same way. Reads in flight and pending write data are seen
-for the whole subchannel, because the PHY interface does not tell the ranks
-apart. A refresh that is owed also keeps a rank out of power-down.
+their rank in the same way. The PHY interface counts the reads in flight of
+each rank, and takes a rank's write data as pending until 18 cycles (the
+largest ``T_WL`` plus 2) after its last WR. A refresh that is owed also keeps
+a rank out of power-down.
 
 Registers
 ---------

@@ -631,8 +631,9 @@ The queues report per rank whether they hold a request for it
 (``rank_pending``), so power control sees the host work of each rank. A
 rank is idle for power-down only while neither queue has a request pending
 for it, no other requester names the rank, its banks are closed, no refresh
-of the rank is requested or owed, and ``qz_phy_if`` reports no read in flight
-and no write data pending (``phy_idle``, for the whole subchannel). A rank in
+of the rank is requested or owed, and ``qz_phy_if`` reports no read of the
+rank in flight and no write data of the rank pending (``phy_rank_idle``, a
+count of reads in flight and a shift register of WRs per rank). A rank in
 power-down wakes when a queue reports a request for it, a candidate or row
 hit names it, another requester names it, or a refresh is owed, so a request
 wakes only the rank it needs. An owed
