@@ -781,12 +781,12 @@ Each rank counts ``T_REFI`` and keeps a refresh debt. Refresh is postponed while
 the rank is busy, up to ``REF.POSTPONE`` intervals, pulled in by up to
 ``REF.PULLIN`` intervals while the rank is idle, and forced when the debt
 reaches the postponement limit. The debt never exceeds ``REF.POSTPONE + 1``.
-A rank is busy while a queued request or another requester asks for it,
-and for 15 cycles after that. A refresh that is owed but not forced goes in
+A rank is busy while a candidate or a row hit of the queues, or another
+requester, names it, and for 15 cycles after that. A refresh that is owed but not forced goes in
 any such pause. A pull-in needs a rank that is truly idle: neither queue holds
 a request for it, the write queue of its subchannel is empty, and the rank has
-been quiet since start-up and since its last read for 8 cycles more than the
-longest programmed timing. A pull-in gives way as soon as a request arrives,
+been quiet since start-up and since its last host command for 8 cycles more
+than the longest programmed timing. A pull-in gives way as soon as a request arrives,
 also between its precharge and its REF.
 
 With ``REF.SAMEBANK`` clear, a refresh is a REFab after every bank of the rank
@@ -1215,7 +1215,9 @@ own pending and every bank closed, for ``PD_IDLE`` consecutive cycles, is sent P
 ``T_RFC`` or ``T_RFCSB`` allow. The rank leaves power-down by PDX, no earlier
 than ``T_CPDED`` and ``T_PD`` after PDE, as soon as any requester needs it, a
 refresh falls due, or an ADR starts. No command goes to the rank for ``T_XP``
-after PDX. A rank in power-down does not pull refreshes in.
+after PDX. A rank in power-down does not pull refreshes in. No PDE is sent
+while an ADR drain runs, so at any reset every rank is either awake or in
+self-refresh.
 
 Each queue reports for every rank whether it holds a request for that rank,
 including reads that wait for an isolation and RMW reads. A rank enters

@@ -62,15 +62,16 @@ flow `dv/mutants/README.rst`, and synthesis and layout are described in
 | Address map with bank-group hashing | `map_hash` |
 | Write queue: byte merge, one read-merge-write pipeline with bypass, RMW reads, forwarding, pending-forward counts, slot reuse | write-queue testbench, `same_line_spacing`, `r5_forward_reuse`, `order_*` |
 | FR-FCFS scheduler with look-ahead picks, auto-precharge, watermarks, write-age and starvation caps, RMW reads in both directions, fixed priorities of the refresh, ADR, tracker, recovery, host, scrub and power-down requesters | scheduler testbench, `r2_partial_under_reads`, `r2_partial_only_queue`, performance tests |
+| Row ownership: a row opened by a host queue or the scrubber stays with its request until the column command, so every accepted timing set makes progress, with a progress bound per bank | scheduler testbench, `livelock_rcd_ras`, `random_timing` |
 | Every DRAM timing as a register, checked in DRAM clocks by the device model | every top-level test |
 | All-bank and same-bank refresh with postponement, forced refresh that reserves its banks, and pull-in only on a truly idle rank | scheduler testbench, `r3_refresh_samebank`, `r3_refresh_allbank`, `startup_refresh` |
 | SECDED encode and two-stage decode, retry of uncorrectable reads, poison on RRESP and RUSER, stored poison as a signature codeword | ECC testbench, parity-check matrix proof, `ecc_*` |
-| Recovery engine: provisional corrections held until their line is verified, isolation with line block, wait for issued writes, pattern test, device marking by hardware, hard single-bit faults logged and remembered, reads that wait for an isolation and read again | recovery testbench, `r7_alias_stuck_device`, `iso_write_race`, `ecc_case_a`, `dead_device_random`, `two_failing_lines`, host ordering model |
+| Recovery engine: provisional corrections held until their line is verified, isolation with line block, wait for issued writes, pattern test, device marking by hardware, hard single-bit faults logged and remembered, reads that wait for an isolation and read again at the end of their own line's isolation, a mark of their rank, or any end once refused | recovery testbench, `r7_alias_stuck_device`, `iso_write_race`, `ecc_case_a`, `dead_device_random`, `two_failing_lines`, `ecc_single_bit`, `iso_queue_full`, `iso_reflip`, host ordering model |
 | Erasure decoding of a marked rank, marks by software or hardware taking effect for reads in flight, partial writes merged over erasure-corrected bytes | `mark_in_flight`, `partial_write_marked_rank`, `ecc_stuck_lane_mark` |
-| Patrol scrub over the whole capacity, with corrections and poison written by isolations only | scrub testbench, `scrub_corrects`, `scrub_host_race`, `scrub_finds_dead_device` |
+| Patrol scrub over the whole capacity, with corrections and poison written by isolations only | scrub testbench, `scrub_corrects`, `scrub_host_race`, `scrub_finds_dead_device`, `scrub_poison` |
 | Row-hammer tracker: count-min table in single-port RAMs, recent-aggressor table, neighbor refresh through the remap table, overflow sweep | tracker testbench, `rh_*` tests, checked by the device model's victim counts |
-| ADR drain: acceptance stops, every accepted write drains with its RMW read, isolations and neighbor refreshes finish, PREab and SRE, done; resume after power loss | `adr_*` tests, host ordering model |
-| Idle power-down with PDE and PDX | scheduler testbench, `power_down` |
+| ADR drain: acceptance stops, every accepted write drains with its RMW read, isolations and neighbor refreshes finish, PREab and SRE, done; resume after power loss | `adr_*` tests, host ordering model, `adr_during_sweep` (outside CI) |
+| Idle power-down per rank with PDE and PDX, each rank woken only by its own work | scheduler testbench, `power_down`, `power_down_per_rank` |
 | Registers, error log with 12 record types, event counters and interrupts, all reached through the C header | `registers`, `registers_fields`, `idle_status`, the ECC and recovery tests |
 | Reset in mid-traffic, in each controller state, and an access in the first cycle after it | `reset_mid_traffic`, `reset_states`, `start_first_cycle` |
 | Full-feature random traffic with errors, a device death, neighbor refreshes, scrub, power-down, ADR cycles with resume and resets | `random_all` |
