@@ -10,7 +10,9 @@ the row-hammer tracker and the ADR drain with power-down was reviewed in the
 same way before its RTL, which added E1 to E17. The fixes that followed a
 reading of the built code (row ownership against a scheduler livelock,
 per-rank power-down and targeted re-reads of waiting reads) were reviewed
-the same way before their RTL, which added S1 to S5 and Q1 to Q5. Each row below gives the failing case in short, its severity,
+the same way before their RTL, which added S1 to S5 and Q1 to Q5. The
+per-rank PHY idle of power-down and the pull-in rule were reviewed after
+their RTL, which added P1 to P3. Each row below gives the failing case in short, its severity,
 the fix taken into the design or the specification, and the test or run that
 covers it. A test named in the last column is in the test plan (the testbench
 README), and every test and run named there passes in ``make test`` unless
@@ -491,3 +493,27 @@ the row says otherwise.
      - Both texts landed together. Top-level tests ``power_down`` and
        ``power_down_per_rank``, scheduler testbench case
        ``power_down_rank0_only``.
+   * - P1
+     - An ADR wakes rank 1, rank 0 drains for longer than PD_IDLE, and rank 1
+       gets PDE again during the drain. A reset then leaves rank 1 in
+       power-down, a state that the resume start mode cannot describe.
+     - medium
+     - None needed in the RTL, because power control requests no PDE while
+       the drain runs. The specification now says so.
+     - Power control's PDE condition. No test drives a reset in that state.
+   * - P2
+     - After a WR to rank 1 the interface specification allowed a pull-in
+       counted from the last read, the microarchitecture from the last host
+       command.
+     - low
+     - The interface specification counts from the last host command, as the
+       design does.
+     - Specification only.
+   * - P3
+     - The interface specification called a rank busy while a queued request
+       asks for it, the microarchitecture while a candidate or row hit names
+       it, so an owed refresh was placed differently.
+     - low
+     - The interface specification takes the microarchitecture's rule, which
+       the design applies. The postponement limit holds either way.
+     - Specification only. The refresh-debt proof of ``make formal``.
