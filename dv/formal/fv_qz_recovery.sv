@@ -25,6 +25,9 @@ module fv_qz_recovery
   logic o_rmw_req_ready;
   logic o_host_req_ready;
   logic o_scrub_req_ready;
+  logic o_rmw_req_refused;
+  logic o_host_req_refused;
+  logic o_scrub_req_refused;
   aux_row_t o_rec_row;
   aux_col_t o_rec_col;
   line_bcast_t o_rec_hold;

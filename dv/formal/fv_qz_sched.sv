@@ -45,6 +45,8 @@ module fv_qz_sched
     input logic                           i_drain_idle,
     input logic        [   PD_IDLE_W-1:0] i_pd_idle,
     input logic        [   NUM_RANKS-1:0] i_phy_rank_idle,
+    input logic        [   NUM_RANKS-1:0] i_rq_rank_pending,
+    input logic        [   NUM_RANKS-1:0] i_wq_rank_pending,
     input logic                           i_rd_credit_ok
 );
 

@@ -45,6 +45,7 @@ module fv_qz_wq
   logic o_empty;
   logic o_iso_req_valid;
   iso_req_t o_iso_req;
+  logic [1:0] o_rank_pending;
 
   // Bank table of the row commands taken from this queue
   bank_state_t [NUM_BANK_IDX-1:0] i_bank_state;
@@ -55,6 +56,9 @@ module fv_qz_wq
   logic [TAG_W-1:0] i_fwd_req_tag;
   line_bcast_t i_iso_done;
   line_bcast_t i_blk;
+  logic i_iso_busy;
+  logic i_iso_req_refused;
+  mark_set_t i_mark_set;
 
   logic init_r = 1'b1;
   sched_cfg_t cfg_r;
@@ -108,6 +112,9 @@ module fv_qz_wq
     i_fwd_req_tag = '0;
     i_iso_done = '0;
     i_blk = '0;
+    i_iso_busy = 1'b0;
+    i_iso_req_refused = 1'b0;
+    i_mark_set = '0;
   end
 
   // Open and close banks on the taken row commands, and track RMW reads
