@@ -141,9 +141,12 @@ recovery and scheduler testbenches, so every test checks them too. A proof
 harness (`fv_*.sv`) drives each unit at its ports with the assumptions given
 below, and a trace it finds can be read from `build/formal/<job>/engine_0`.
 The times in the table are from one run of `make formal FORMAL_JOBS=2` on a
-shared 8-core machine under a load of about 18, which took 360 s of wall
-time and ended with `7 passed, 0 failed` and one known failure, the drain
-task, whose harness then left the source field of each port free.
+shared 8-core machine under a load of about 18, at an earlier state of the
+units. At commit 0681aeb every job passed: `qz_adr`, `qz_refresh`, `qz_rob`
+and `qz_axi_wr` in one run of `make formal FORMAL_JOBS=3` (2 s, 44 s, 56 s
+and 49 s), and `qz_sched`, `qz_wq` and both `qz_recovery` tasks, whose
+harnesses had to follow the units' new ports, in a second run of those four
+jobs alone (43 s, 71 s, 5 s and 7 s).
 
 | Property | Unit | Proof | Time |
 |---|---|---|---|
