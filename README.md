@@ -111,9 +111,14 @@ points.
 
 `make formal` runs the formal proofs. `make mutants` runs the mutant rows of
 every unit whose tests pass. `make model` runs the two Murphi models (outside
-CI, it needs the Debian package `rumur`). The long test variants
-(`random_all_long`, `rh_table_overflow_long`, `perf_rh_cost_long`) run outside
-CI, as the test plan says. `make synth` and `make pnr` run synthesis and
+CI, it needs the Debian package `rumur`). The long runs run outside CI, as the test plan says: `make random-long`
+(`random_all_long` on both builds), `make adr-during-sweep`, `make perf-rh`
+(two whole `RH_WINDOW`s), `make formal-long`, and the long variants
+`rh_table_overflow_long` and `perf_rh_cost_long`. On the RTL of commit
+a4c773d, `make random-long` ran seed 53 on both builds (1,048,888 and
+1,081,628 cycles) and `make adr-during-sweep` ran once on each build, both
+passing. `make perf-rh` ran 250,000 of its cycles only, and `make
+formal-long` was not run as a whole. `make synth` and `make pnr` run synthesis and
 layout (outside CI). The tools behind each step, and their versions, are
 listed in `tools/README.rst`. The Python package `galois` is installed by
 `make test` into a virtual environment in `build/`.
@@ -196,19 +201,27 @@ is the task `progress` of `dv/formal/qz_sched.sby` and its line in
 
 ## Measured results
 
+The figures were measured on the RTL of commit 7e67249 unless a row names
+another state.
+
 | Figure | Target | Large build | Small build | Make target |
 |---|---|---|---|---|
 | Sequential 64-byte reads, data-bus efficiency | 90% | 100.0% | 97.6% | `make test` (`perf_seq_read`) |
 | Random reads across all banks, data-bus efficiency | 60% | 95.3% | 95.3% | `make test` (`perf_rand_read`) |
-| ADR drain of full write queues, random banks: measured against the bound | within the bound | 1,109 of 24,663 cycles | 1,014 of 17,671 cycles | `make test` (`adr_full_queue`) |
-| ADR drain of full write queues, one bank per subchannel | within the bound | 2,595 of 24,663 cycles | 2,656 of 17,671 cycles | `make test` (`adr_full_queue`) |
+| ADR drain of full write queues, random banks: measured against the bound | within the bound | 304 of 24,663 cycles | 301 of 17,671 cycles | `make test` (`adr_full_queue`) |
+| ADR drain of full write queues, one bank per subchannel | within the bound | 2,592 of 24,663 cycles | 2,604 of 17,671 cycles | `make test` (`adr_full_queue`) |
+| ADR drain bound at the reference timing set, no sweep pending and every sweep pending | | 54,502 and 95,928,218 cycles | 44,296 and 42,928,414 cycles | `make test` (`test-model`) |
+| ADR drain with one sweep running and one waiting (RTL of commit a4c773d) | within the bound | 2,401,511 of 3,011,953 cycles | 2,395,336 of 2,689,968 cycles | `make adr-during-sweep` |
 | Neighbor-refresh cost, random traffic at the default threshold | 3% at most | 0.000% (0 refreshes in 25,000 cycles) | 0.000% | `make test` (`perf_rh_cost`) |
 | First 5,000 cycles after enable with writes queued, data-bus efficiency from running | no pull-in while work waits | 67.7%, no pull-in | 80.5%, no pull-in | `make test` (`startup_refresh`) |
-| Top-level test runs | all pass | 280 passed, 0 failed (both builds, both harness builds) | | `make test` (`test-top`, `test-top-verilator`) |
-| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | -333.6 ps, 654,873 cells | -291.3 ps, 280,667 cells | `make synth-large`, `make synth-small` |
-| Same runs, synthesis estimate with layout effects | 0 ps or more | +74 ps | +16 ps | `make synth-large`, `make synth-small` |
+| Top-level test runs | all pass | TOPV_LINE | | `make test` (`test-top`, `test-top-verilator`) |
+| Line and branch coverage of the RTL, cover points | 90%, 90%, every point | COV_LINE | | `make coverage` |
+| Formal proofs | all pass | 8 jobs passed (one full proof, seven bounded) | | `make formal` |
+| Mutant rows | every row killed, proved equivalent or waived | MUT_LINE | | `make mutants` |
+| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | -60.5 ps, 661,204 cells | -48.0 ps, 284,118 cells | `make synth-large`, `make synth-small` |
+| Same runs, synthesis estimate with layout effects | 0 ps or more | +116 ps | +19 ps | `make synth-large`, `make synth-small` |
 | Write queue laid out to routing, setup and hold slack (before the latest write-queue changes) | 0 ps or more | +291.9 ps and +18.3 ps | | `make pnr PNR_UNIT=qz_wq` |
-| Protocol models | all pass | 8 passed, 0 failed | | `make model` |
+| Protocol models (not RTL) | all pass | 11 passed, 0 failed | | `make model` |
 
 The performance tests use the reference timing set (the reset values of the
 timing registers, JEDEC DDR5 16 Gb x8 values at 1280 MHz) with same-bank
@@ -224,14 +237,15 @@ million cycles.
 
 | Item | Reason |
 |---|---|
-| Timing at 320 MHz | After two rounds of fixes neither build meets 3.125 ns with ideal clocks. The large build misses by 333.6 ps (best figure 99.0 ps, on an earlier state of the write-queue fixes) on the path from the write queue's row candidate through the scheduler's row slot and the row broadcast to the row-hit bits of both queues, 51 cells deep. The small build misses by 291.3 ps from the timing registers to the scheduler's quiet limit. The synthesis estimate with layout effects meets the clock on both builds. `syn/README.rst` lists every failing path. |
-| Neighbor-refresh cost over a whole window | Not measured. The CI run covers 0.24% of a window, and `perf_rh_cost_long` (21 million cycles) was not run. |
-| Scheduler livelock under unusual timings | With `T_RCD` longer than `T_RAS`, an urgent read's ACT and an urgent RMW read's PRE can close each other's row forever. No JEDEC timing set does this, and the scheduler testbench keeps clear of it. Not fixed. |
-| Re-reads at every isolation end | Every waiting read of a subchannel is read again when any isolation ends, and each re-read is logged. Forty flipped lines gave a `CE_COUNT` of 422. This follows the specification, but a burst of errors costs bandwidth and inflates the counters. |
-| Power-down per subchannel | The queues do not report per rank, so a rank enters power-down only when both queues of its subchannel are empty, and any request wakes every rank of the subchannel. |
-| Reference model after an isolation | The reference model keeps a line's injected flips after an isolation has rewritten the line, so a test must not flip a repaired line again. No test does. |
-| Light isolation load in `random_all` | The full-feature random test sees one to three isolations per subchannel, and its scrub walk never reaches the rows that carry its traffic. |
-| Repeated logic | The candidate checks of the read queue and of the write-queue picks, the isolation request registers of both queues and the scrubber, and the record buffers of the log merge and the error log repeat each other's code. They are candidates for shared modules. |
-| CI time | A clean run of `make lint elab test mutants` took 38.5 minutes of wall time on an 8-core machine, above the half hour that CI aims at. Most of it is the two harness builds and the mutant rows with top-level tests. |
-| Coverage, formal proofs, equivalence of netlists, gate-level test | Not run. The harness builds with Verilator for line and branch coverage, but no coverage target or threshold exists. |
+| Timing at 320 MHz | Neither build meets 3.125 ns with ideal clocks. At commit 7e67249 the large build misses by 60.5 ps and the small build by 48.0 ps (`make synth-large`, `make synth-small`), down from 333.6 ps and 291.3 ps. The large build's worst paths run from the write queue's registered write candidate through the scheduler's slots to the write queue's row-hit bits (49 cells), the small build's from the tracker table's bank register to the write candidate (48 cells). One cycle carries candidate, arbitration, issue and the row compare of both queues, so the row issue has to be pipelined. The units alone were not synthesized again at this state. The synthesis estimate with layout effects meets the clock on both builds. `syn/README.rst` lists the failing paths. |
+| Neighbor-refresh cost over a whole window | Not measured. `make perf-rh` runs two whole windows (about 41 million cycles, some four hours at the 1,400 to 1,700 cycles per second seen), and it was run for 250,000 cycles only, with no mitigation pair in them. The CI run `perf_rh_cost` covers 0.24% of a window. |
+| ADR drain with every sweep pending | The specification lets a drain finish every running or pending overflow sweep. At the reference timing set the reference model's worst-case drain bound is 54,502 cycles with no sweep pending and 95,928,218 cycles (about 300 ms at 320 MHz) with every sweep pending on the large build (44,296 and 42,928,414 cycles on the small build), which can outlast a platform's hold-up time. `make adr-during-sweep`, with one sweep running and one waiting, measured 2,401,511 cycles against its bound of 3,011,953 on the large build. The drain is not shortened. |
+| Refused reads in a burst of corrections | A read whose isolation request finds the isolation queue (four entries) full is read again at every isolation end of its subchannel, as the specification says. A burst of more corrected lines than the queue holds therefore still costs about one re-read per refused read and isolation. `iso_queue_full` checks that such reads end with their data, not their count. |
+| Stale verified bit (review row Q1) | The fix is in the RTL and an assertion in both queues checks it in every test, but no top-level test drives the sequence of the review row (a verified read, a stuck device, two writes to the line and another line's isolation). |
+| Progress bound in formal | The livelock fix's per-bank progress bound is checked in simulation (`a_bank_progress`, with a one-expression copy for proofs), but its proof task is not written. The bound is tens of thousands of cycles at the reference timing set, beyond a bounded proof, and an inductive proof was not tried. |
+| Reviews after the RTL | The per-rank PHY idle of power-down and the pull-in rule that waits for the rank's own queued requests were reviewed after their RTL (rows P1 to P3), not before it. |
+| Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
+| Repeated logic | The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
+| CI time | CI_LINE |
+| Equivalence of netlists, gate-level test | Not run. |
 | Layout | Only the write queue was laid out, before the latest write-queue changes. The whole design (over 40,000 cells) has not been laid out at reduced size or unit by unit. |
