@@ -17,7 +17,8 @@ CI_TESTS=("make test-ecc" "make test-sched" "make test-wq" "make test-phy-if"
   "make test-scrub" "make test-recovery" "make test-rh"
   "top:backpressure" "top:bursts_all" "top:decerr" "top:ecc_dead_device" "top:ecc_double_bit"
   "top:ecc_single_bit" "top:map_hash" "top:random_mix" "top:registers" "top:strobes"
-  "top:idle_status_reads" "top:scrub_corrects" "top:adr_full_queue")
+  "top:idle_status_reads" "top:scrub_corrects" "top:adr_full_queue"
+  "top:iso_queue_full")
 
 here=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)
 repo=$(git -C "$here" rev-parse --show-toplevel)
