@@ -11,6 +11,7 @@ same way before its RTL, which added E1 to E17. The fixes that followed a
 reading of the built code (row ownership against a scheduler livelock,
 per-rank power-down and targeted re-reads of waiting reads) were reviewed
 the same way before their RTL, which added S1 to S5 and Q1 to Q5. The
+reading of the built code itself gave C1 to C6. The
 per-rank PHY idle of power-down and the pull-in rule were reviewed after
 their RTL, which added P1 to P3. Each row below gives the failing case in short, its severity,
 the fix taken into the design or the specification, and the test or run that
@@ -517,3 +518,62 @@ the row says otherwise.
      - The interface specification takes the microarchitecture's rule, which
        the design applies. The postponement limit holds either way.
      - Specification only. The refresh-debt proof of ``make formal``.
+   * - C1
+     - With T_RCD longer than T_RAS, an urgent read's ACT and an urgent RMW
+       read's PRE close each other's row before either column command,
+       forever.
+     - high
+     - Row ownership (rows S1 to S5): a row opened by a host queue or the
+       scrubber stays with its request until the column command, a drain or
+       an age limit, and the specification gives the rule for every pair of
+       requesters and a progress bound per bank.
+     - Scheduler testbench ``rcd_over_ras_one_bank``, top-level tests
+       ``livelock_rcd_ras`` and ``random_timing``, assertion
+       ``a_bank_progress``.
+   * - C2
+     - Every waiting read of a subchannel is read again when any isolation
+       ends. Forty flipped lines gave a CE_COUNT of 422.
+     - medium
+     - A waiting read is read again at the end of its own line's isolation,
+       at an isolation's mark of its rank, or at any end once its request was
+       refused (rows Q1 to Q3). The reference model and the host-ordering
+       model follow the rule.
+     - Top-level tests ``ecc_single_bit`` (RDs per line and CE_COUNT within
+       the bound), ``iso_queue_full``, ``two_failing_lines``,
+       ``dead_device_random``, ``make model``.
+   * - C3
+     - A rank enters power-down only when both queues of its subchannel are
+       empty, and any request wakes every rank of the subchannel.
+     - low
+     - Each queue counts its requests per rank, and the PHY interface reports
+       the reads and write data of each rank (rows Q4, Q5, P1).
+     - Top-level tests ``power_down`` and ``power_down_per_rank``,
+       scheduler testbench ``power_down_rank0_only``.
+   * - C4
+     - The isolation request register, the blocked-line flags, the candidate
+       checks, the row issue and the record buffer are written several times.
+     - low
+     - Shared modules ``qz_iso_req_reg``, ``qz_blk_hit``, ``qz_queue_cand``,
+       ``qz_rank_count``, ``qz_iso_wait`` and ``qz_rec_buf``, and one function
+       for the row issue. The README lists what the duplicates tool still
+       finds.
+     - Every unit testbench and top-level test.
+   * - C5
+     - Assertions restate the expression they check, for example
+       ``a_queue_no_overflow`` of the recovery engine and
+       ``a_drain_idle_exact`` of the ADR unit, so they cannot fail.
+     - low
+     - Each is replaced by a property of the behaviour, such as a refused
+       request that is not queued and a drain-idle that never rises while a
+       write, an isolation or a mitigation is pending.
+     - Every test, with the assertions on. Planted faults made the new
+       assertions fire.
+   * - C6
+     - A drain may finish every running or pending overflow sweep, so its
+       worst case reaches 95,928,218 cycles on the large build at the
+       reference timing set.
+     - medium
+     - None. The bound is printed with and without sweeps, and the long
+       worst case is listed among the known issues.
+     - ``make test`` (model self-test with both bounds), ``make
+       adr-during-sweep``.
