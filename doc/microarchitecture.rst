@@ -15,7 +15,7 @@ Unit map
    |-- qz_sync            i_adr_req synchronizer
    |-- qz_adr             ADR state, drain and done across subchannels
    |-- qz_regs            APB registers, interrupt
-   |   |-- qz_regs_log    error log and counters
+   |   |-- qz_regs_log    error log and counters, buffer in qz_rec_buf
    |-- qz_fe              AXI front end
    |   |-- qz_addr_map    line address to subchannel, rank, bank group, bank, row, column (x2: AW and AR)
    |   |-- qz_axi_wr      AW and W to line writes, B
@@ -35,7 +35,7 @@ Unit map
        |   |-- qz_rh_count      count-min tables, one per rank
        |   |-- qz_rh_table      recent-aggressor table, one per rank
        |   `-- qz_rh_mitig      trigger queue, remap, neighbor refresh, sweep
-       |-- qz_log_merge   records of recovery, scrub and tracker
+       |-- qz_log_merge   records of recovery, scrub and tracker, buffer in qz_rec_buf
        `-- qz_phy_if      command ports, write-data delay, read FIFO
            |-- qz_ecc_enc
            `-- qz_ecc_dec
