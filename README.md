@@ -202,7 +202,9 @@ is the task `progress` of `dv/formal/qz_sched.sby` and its line in
 ## Measured results
 
 The figures were measured on the RTL of commit 7e67249 unless a row names
-another state.
+another state. The rows of `make test`, `make coverage`, `make formal` and
+`make mutants` come from one run of `.ci/run` on a clean clone of commit
+bd8697f with an empty home folder, which passed in 24.1 minutes.
 
 | Figure | Target | Large build | Small build | Make target |
 |---|---|---|---|---|
@@ -214,10 +216,10 @@ another state.
 | ADR drain with one sweep running and one waiting (RTL of commit a4c773d) | within the bound | 2,401,511 of 3,011,953 cycles | 2,395,336 of 2,689,968 cycles | `make adr-during-sweep` |
 | Neighbor-refresh cost, random traffic at the default threshold | 3% at most | 0.000% (0 refreshes in 25,000 cycles) | 0.000% | `make test` (`perf_rh_cost`) |
 | First 5,000 cycles after enable with writes queued, data-bus efficiency from running | no pull-in while work waits | 67.7%, no pull-in | 80.5%, no pull-in | `make test` (`startup_refresh`) |
-| Top-level test runs | all pass | 166 passed, 0 failed on the simulator's harness (both builds) | | `make test` (`test-top`, `test-top-verilator`) |
-| Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines, 99.2% of branches, 90 of 92 cover points (an earlier state of the units, before the two tests that hit the last two points) | | `make coverage` |
-| Formal proofs | all pass | 8 jobs passed (one full proof, seven bounded) | | `make formal` |
-| Mutant rows | every row killed, proved equivalent or waived | 65 killed, 1 proved equivalent, 1 waived (M75) | | `make mutants` |
+| Top-level test runs | all pass | 168 passed, 0 failed on the simulator's harness and 170 passed, 0 failed on the Verilator harness (both builds) | | `make test` (`test-top`, `test-top-verilator`) |
+| Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (1,954), 99.3% of branches (1,212 of 1,220), 92 of 92 cover points | | `make coverage` |
+| Formal proofs | all pass | 8 of 8 jobs passed (one full proof, seven bounded) | | `make formal` |
+| Mutant rows | every row killed, proved equivalent or waived | 65 of 65 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
 | Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | -60.5 ps, 661,204 cells | -48.0 ps, 284,118 cells | `make synth-large`, `make synth-small` |
 | Same runs, synthesis estimate with layout effects | 0 ps or more | +116 ps | +19 ps | `make synth-large`, `make synth-small` |
 | Write queue laid out to routing, setup and hold slack (before the latest write-queue changes) | 0 ps or more | +291.9 ps and +18.3 ps | | `make pnr PNR_UNIT=qz_wq` |
@@ -246,6 +248,6 @@ million cycles.
 | Reviews after the RTL | The per-rank PHY idle of power-down and the pull-in rule that waits for the rank's own queued requests were reviewed after their RTL (rows P1 to P3), not before it. |
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
 | Repeated logic | The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
-| CI time | A clean run of `make lint elab test mutants` took 38.5 minutes on an 8-core machine before CI ran its steps in two lanes. The run of the six steps has not been timed end to end at this state. |
+| CI time on a small machine | A clean run of `.ci/run` (all six steps, in two lanes) took 24.1 minutes of wall time on an 8-core machine, within the half hour that CI aims at, but used 137 minutes of processor time, so a 2-core machine would take over an hour. |
 | Equivalence of netlists, gate-level test | Not run. |
 | Layout | Only the write queue was laid out, before the latest write-queue changes. The whole design (over 40,000 cells) has not been laid out at reduced size or unit by unit. |
