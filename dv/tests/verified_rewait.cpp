@@ -1,0 +1,181 @@
+// Verified reads that wait again
+
+#include "fault_watch.h"
+#include "test_util.h"
+
+using namespace tests;
+
+namespace {
+
+// RD and WR commands of one line at the PHY
+struct LineCommands {
+  qz::Ddr5Loc loc;
+  int rds = 0;
+  int wrs = 0;
+  uint64_t last_rd = qz::kNever;
+
+  void sample(const qz::PhyOut& out, uint64_t cycle) {
+    if (!out.col_valid || out.col_rank != loc.rank || out.col_bg != loc.bg || out.col_bank != loc.bank ||
+        out.col_col != loc.col)
+      return;
+    if (out.col_wr) {
+      ++wrs;
+    } else {
+      ++rds;
+      last_rd = cycle;
+    }
+  }
+};
+
+// Verdict of the line as the next RD would return it
+qz::Ecc::Verdict peek_verdict(tb::Tb& tb, uint64_t line, qz::LineData& decoded) {
+  uint64_t peeked[qz::kDdr5BeatsPerBurst];
+  tb.ddr[tb.subch_of(line)]->peek_read(tb.loc_of(line), peeked);
+  std::array<uint64_t, qz::kBeatsPerLine> raw;
+  for (int k = 0; k < qz::kBeatsPerLine; ++k) raw[k] = peeked[k];
+  return tb.ref.ecc().decode_line(raw, -1, decoded);
+}
+
+// Isolation results logged for a line, in order
+std::vector<int> iso_results(const tb::Tb& tb, const qz::DramAddr& dram) {
+  std::vector<int> results;
+  for (const tb::LogRecord& record : tb.log_records)
+    if (record.type == tb::reg::kLogIsoResult && record.at(dram)) results.push_back(record.result);
+  return results;
+}
+
+std::string list(const std::vector<int>& values) {
+  std::string text;
+  for (int value : values) text += (text.empty() ? "" : " ") + std::to_string(value);
+  return text.empty() ? "none" : text;
+}
+
+}  // namespace
+
+// One read of a line is released verified by the line's isolation, its re-read
+// meets an uncorrectable pair while another line's isolation runs, and then a
+// stuck device aliases the line to a single-bit correction. The end of the
+// other isolation must not release that correction.
+TB_TEST(verified_rewait) {
+  if (!tb.start()) return;
+  tb.mirror_faults = false;
+  tb::FaultWatch watch(tb);
+  const uint64_t line = line_at(tb, 0, tb.build.num_ranks - 1, 2, 1, 0x2a0, 6);
+  const uint64_t other = line_at(tb, 0, tb.build.num_ranks - 1, 5, 3, 0x2b0, 13);
+  const qz::DramAddr dram = qz::map_line(tb.build, line, false);
+  const qz::DramAddr other_dram = qz::map_line(tb.build, other, false);
+  const int subch = dram.subch;
+  const int rank = dram.rank;
+
+  // Line data with the aliasing bits of device 2 beat 7 clear
+  const int device = 2;
+  const int beat = 7;
+  const uint8_t error = tb.alias_error(device, 5);
+  tb.check(error != 0, "no error byte of device %d aliases to a single bit", device);
+  qz::LineData data = tb::random_line(tb.rng);
+  data[4 * beat + device] &= static_cast<uint8_t>(~error);
+  tb.axi.write_line(0, line, data);
+  tb.axi.write_line(0, other, tb::random_line(tb.rng));
+  tb.drain();
+  tb.wait_idle_status();
+  tb.collect_log();
+  tb.log_records.clear();
+
+  // Stuck cells of two devices in beat 4, each against the stored bit
+  const bool pair_low = (data[4 * 4 + 0] & 0x01) == 0;
+  const bool pair_high = (data[4 * 4 + 3] & 0x80) == 0;
+
+  // Set the pair after the line's write-back, swap it for the aliasing cells after the re-read's pair
+  LineCommands own;
+  LineCommands next;
+  own.loc = tb.loc_of(line);
+  next.loc = tb.loc_of(other);
+  tb::ReadPtr read;
+  int rds_at_pair = -1;
+  uint64_t pair_cycle = qz::kNever;
+  uint64_t swap_cycle = qz::kNever;
+  uint64_t next_writeback = qz::kNever;
+  uint64_t first_rd_after_swap = qz::kNever;
+  bool answered_at_swap = false;
+  tb.on_tick = [&] {
+    const int rds_before = own.rds;
+    own.sample(tb.phy_pins.out[subch], tb.cycle);
+    next.sample(tb.phy_pins.out[subch], tb.cycle);
+    if (next.wrs == 3 && next_writeback == qz::kNever) next_writeback = tb.cycle;
+    if (own.wrs == 3 && pair_cycle == qz::kNever) {
+      tb.stuck_cell(line, 0, 4, 0x01, pair_low);
+      tb.stuck_cell(line, 3, 4, 0x80, pair_high);
+      pair_cycle = tb.cycle;
+      rds_at_pair = own.rds;
+    }
+    if (pair_cycle != qz::kNever && swap_cycle == qz::kNever && own.rds >= rds_at_pair + 2 &&
+        tb.cycle >= own.last_rd + 8) {
+      tb.clear_faults();
+      tb.stuck_cell(line, device, beat, error, true);
+      swap_cycle = tb.cycle;
+      answered_at_swap = read->beats_seen != 0;
+    }
+    if (swap_cycle != qz::kNever && swap_cycle != tb.cycle && first_rd_after_swap == qz::kNever && own.rds > rds_before)
+      first_rd_after_swap = tb.cycle;
+  };
+
+  // Flip a bit of each line, then read the other line while the first isolation runs
+  tb.flip_stored(line, 1, 11, 0x10);
+  tb.flip_stored(other, 1, 3, 0x04);
+  read = read_line(tb, 1, line);
+  if (!tb.wait_for([&] { return (tb.reg_read(tb::reg::kStatus) & tb::reg::kStatusIsolating) != 0; }, 4000,
+                   "the isolation of the line"))
+    return;
+  read_line(tb, 2, other);
+  tb.progress("line 0x%llx read with a flipped bit, line 0x%llx read during its isolation",
+              static_cast<unsigned long long>(line), static_cast<unsigned long long>(other));
+
+  // Wait for the swap and check the aliasing
+  if (!tb.wait_for([&] { return swap_cycle != qz::kNever || read->beats_seen != 0; }, 20000,
+                   "the uncorrectable pair of the re-read"))
+    return;
+  if (swap_cycle != qz::kNever) {
+    qz::LineData decoded;
+    tb.check(peek_verdict(tb, line, decoded) == qz::Ecc::Verdict::Corrected && decoded != data,
+             "the stuck cells do not alias to a single-bit correction");
+  }
+  if (!tb.drain(60000)) return;
+  tb.on_tick = nullptr;
+  tb.run(200);
+  tb.collect_log();
+  watch.failing(subch, rank, device);
+  watch.poll();
+
+  // Report the sequence
+  const std::vector<int> own_results = iso_results(tb, dram);
+  const std::vector<int> next_results = iso_results(tb, other_dram);
+  tb.progress("pair set at cycle %llu after %d RDs and 3 WRs of the line, swapped at cycle %llu with the read %s",
+              static_cast<unsigned long long>(pair_cycle), rds_at_pair, static_cast<unsigned long long>(swap_cycle),
+              answered_at_swap ? "answered" : "waiting");
+  tb.progress("other line written back at cycle %llu, next RD of the line at cycle %llu, %d RDs of the line in all",
+              static_cast<unsigned long long>(next_writeback), static_cast<unsigned long long>(first_rd_after_swap),
+              own.rds);
+  tb.progress("isolation results: line %s, other line %s, %zu start records, read answered with resp %d",
+              list(own_results).c_str(), list(next_results).c_str(), tb.count_records(tb::reg::kLogIsoStart, subch),
+              read->rresp.empty() ? -1 : read->rresp[0]);
+
+  // The sequence happened
+  tb.check(swap_cycle != qz::kNever && !answered_at_swap, "the re-read did not wait after its uncorrectable pair");
+  tb.check(next_writeback != qz::kNever && next_writeback > swap_cycle,
+           "the other line's isolation was not running when the re-read waited");
+  tb.check(first_rd_after_swap != qz::kNever && first_rd_after_swap > next_writeback,
+           "the re-read was not issued again by the end of the other line's isolation");
+  tb.check(own_results.size() == 2 && own_results[0] == tb::reg::kIsoTransient,
+           "line isolation results %s, expected transient then device marked", list(own_results).c_str());
+  tb.check(own_results.size() == 2 && own_results[1] == tb::reg::kIsoDeviceMarked,
+           "line isolation results %s, expected device marked after the aliasing", list(own_results).c_str());
+  tb.check(next_results.size() == 1 && next_results[0] == tb::reg::kIsoTransient,
+           "other line isolation results %s, expected one transient", list(next_results).c_str());
+  watch.check_marked(subch, rank);
+
+  // Later reads are erasure-decoded
+  read_line(tb, 3, line);
+  read_line(tb, 4, other);
+  tb.drain();
+  tb.check(tb.axi.poison_seen == 0, "%llu poisoned beats", static_cast<unsigned long long>(tb.axi.poison_seen));
+}
