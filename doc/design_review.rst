@@ -451,9 +451,9 @@ the row says otherwise.
      - high
      - The verified bit is cleared when an entry starts to wait and is set only
        by the isolation of its own line during that wait.
-     - Assertion in both queues that a correction is released only after an
-       isolation of its line ended within its wait. No top-level test of the
-       sequence, which is listed among the known issues.
+     - Top-level test ``verified_rewait``, and the assertion in both queues
+       that a correction is released only after an isolation of its line ended
+       within its wait.
    * - Q2
      - A refused read is released by an unrelated isolation end, reads again
        and merges its request. Its refused bit is never cleared, so each
