@@ -123,7 +123,7 @@ run_test() {
         return
       fi
     fi
-    (cd "$dir" && TB_BUILD="$harness" timeout "$limit" dv/tb/run_tests.sh "$dir/test_list.txt") \
+    (cd "$dir" && TB_BUILD="$harness" TB_LOGS="$dir/logs" timeout "$limit" dv/tb/run_tests.sh "$dir/test_list.txt") \
       >"$dir/test.log" 2>&1
     status=$?
   else
@@ -196,6 +196,7 @@ while read -r test; do
   else
     base_ok[$test]=0
     echo "mutants: baseline $test gives '$result' without a mutant, its rows cannot run (log in $dir)"
+    tail -n 20 "$dir/test.log" | sed 's/^/mutants:   /'
   fi
 done <<<"$tests"
 

@@ -9,6 +9,8 @@
 # test still runs and its result is printed, but it is counted apart from the
 # others. TB_JOBS sets the number of tests run at once (2 by default). With
 # TB_COVER_DIR set, a coverage build leaves the counts of each test there.
+# TB_LOGS names the log folder (TB_BUILD/logs by default); runs that share one
+# harness at the same time must each have their own.
 
 set -u
 list=${1:-dv/tests/tests.txt}
@@ -17,7 +19,7 @@ build_dir=${TB_BUILD:-build/tb}
 harness=${TB_HARNESS:-}
 jobs=${TB_JOBS:-2}
 cover_dir=${TB_COVER_DIR:-}
-logs="$build_dir/logs"
+logs=${TB_LOGS:-$build_dir/logs}
 results="$logs/results"
 mkdir -p "$logs"
 rm -rf "$results"
