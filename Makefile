@@ -225,9 +225,11 @@ random-long: tb-build
 model:
 	MODEL_BUILD_DIR=$(abspath $(BUILD))/model dv/protocol/run_models.sh
 
-# Long runs, outside CI, on the large build of the Verilator harness. Each
-# takes longer than the watchdog and cycle limits of a CI test allow.
-LONG_TB := $(BUILD)/tb/large/tb
+# Long runs, outside CI, on the Verilator harness (LONG_BUILD is large or
+# small). Each takes longer than the watchdog and cycle limits of a CI test
+# allow.
+LONG_BUILD ?= large
+LONG_TB := $(BUILD)/tb/$(LONG_BUILD)/tb
 
 adr-during-sweep:
 	@$(MAKE) --no-print-directory TB_BUILD=$(BUILD)/tb VERILATE=verilator $(LONG_TB)
