@@ -165,7 +165,8 @@ which is the entry's own address while the entry is live.
        queue does not pick a PRE that the scheduler would refuse.
    * - ``row_bcast_valid``, ``row_bcast``
      - scheduler to queues
-     - The row command issued in this cycle (``row_issue_t``). ACT sets the
+     - The row command in ``row_issue_r`` (``row_issue_t``), picked in the
+       previous cycle. ACT sets the
        row-hit bit of entries of that bank whose row matches and clears the
        others. PRE, PREsb, PREab, REFab and REFsb clear the row-hit bits of the
        banks they close.
@@ -215,14 +216,101 @@ that cycle.
 Scheduler to PHY interface
 --------------------------
 
-``qz_sched`` drives ``row_issue`` (``row_issue_t``, ``ROW_NOP`` when idle) and
-``col_issue`` (``col_issue_t``) in the cycle of issue. ``qz_phy_if`` registers
-them onto the PHY ports. For a WR, ``qz_wq`` reads the slot's data in the
-cycle after the take and presents ``wr_data_valid`` with ``wr_data``
-(``wr_data_t``) exactly two cycles after the take. ``qz_phy_if`` encodes it and
-sends it ``T_WL`` cycles after the WR appears on the PHY port. The write entry
-is freed once its data has been read out, no forward is pending and no RMW read
-of the slot is outstanding.
+``qz_sched`` picks at most one row command and one column command per cycle.
+The column command (``col_issue_t``) leaves in the cycle of its pick, and
+``qz_phy_if`` registers it onto the PHY ports. The row command is registered
+once, in ``row_issue_r`` at the scheduler's output, and ``qz_phy_if`` drives
+the PHY's row fields from that register without a register of its own. Both
+commands therefore reach the PHY ports one cycle after their pick, as they
+would with a combinational row issue.
+
+For a WR, ``qz_wq`` reads the slot's data in the cycle after the take and
+presents ``wr_data_valid`` with ``wr_data`` (``wr_data_t``) exactly two cycles
+after the take. ``qz_phy_if`` encodes it and sends it ``T_WL`` cycles after
+the WR appears on the PHY port. The write entry is freed once its data has
+been read out, no forward is pending and no RMW read of the slot is
+outstanding.
+
+Row issue pipeline
+~~~~~~~~~~~~~~~~~~
+
+The row pick, in cycle ``t``, ends at ``row_issue_r``. The take of the
+winning requester (``*_row_take``) is still given in cycle ``t``, so every
+requester advances in the cycle of its pick. Everything that follows the row
+state of the DRAM takes the command from ``row_issue_r`` in cycle ``t + 1``
+and shows it from ``t + 2``:
+
+* the bank table and the rank timing in ``qz_bank_timing`` and
+  ``qz_rank_timing``, the refresh machines, the power control and the row
+  owners of ``qz_sched_arb``;
+* the row-hit bits of both queues (``row_bcast`` is ``row_issue_r``);
+* the open-row table of ``qz_phy_if``;
+* the tracker's activation counts.
+
+A timing counter that starts on a row command loads one less than the
+programmed value, saturating at 0, so that the later command may be picked
+``T`` cycles after the row command's pick, as before. The timing counters of
+column commands still start in the cycle of the column pick.
+
+In cycle ``t + 1`` the tables do not yet hold the command in ``row_issue_r``,
+so the scheduler's issue check masks, in that cycle only:
+
+* every row or column command to a bank that the registered command acts on
+  (the bank of an ACT or PRE, the same bank of every group for PREsb and
+  REFsb, every bank of the rank for PREab, REFab, SRE, SRX, PDE and PDX);
+* every ACT to the rank of a registered ACT.
+
+The mask is decoded from ``row_issue_r`` alone, a register, so it adds no
+logic between a candidate and the pick. The earliest later command to the
+same bank or rank comes two cycles after a row command, which every value of
+``T_RCD``, ``T_RP``, ``T_RAS``, ``T_RC``, ``T_RRD_S``, ``T_RRD_L``, ``T_RFC``,
+``T_RFCSB``, ``T_REFSBRD``, ``T_XP``, ``T_XS``, ``T_CKSRE`` and ``T_CPDED``
+below 2 meets, so these values are served as 2 and none is refused.
+
+The row command reaches the PHY in the same cycle as before. A read that
+needs an ACT waits one cycle more for its row-hit bit, which matters only
+when ``T_RCD`` is 2 or less: its column command is picked at
+``t + max(T_RCD, 3)`` instead of ``t + max(T_RCD, 2)``. With the reference
+timing set the read latency of an idle controller does not change.
+
+Look-ahead vectors (``can_*``) and ``bank_state`` come from the table
+registers and do not include the command in ``row_issue_r``. A candidate
+formed from them is checked again in its issue cycle, when the tables hold
+the command. A queue drops its registered column candidate when
+``row_bcast`` closes or opens the candidate's bank, and forms it again from
+the updated row-hit bits. ``row_bcast`` reaches the queues at least one
+cycle before any ACT that could open the bank on another row, so a kept
+candidate never meets a different open row. A requester of the other units
+that forms its request from ``bank_state`` may see its own ACT as not yet
+issued for one cycle; the mask and the tables refuse the repeated ACT, and
+the requester forms its column request from the next table state.
+
+Candidates before the arbitration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The arbitration picks among registered candidates only: the queues'
+candidate registers, the registered requests of the recovery engine, the
+scrubber and the tracker, and registered requests of the refresh machines
+and the power control. A candidate whose bank was closed, opened, held or
+blocked in the cycle of its pick is refused by the check and formed again.
+When a row candidate and a column candidate that both pass their checks name
+the same bank, the column command issues and the row command waits. The row
+slot takes this from the checks of the column candidates, not from the
+column slot's priority mux.
+
+Derived timing values
+~~~~~~~~~~~~~~~~~~~~~
+
+Every value that the scheduler and the timing tables derive from the timing
+registers is held in registers of ``qz_regs`` (``timing_derived_t``): the
+longest timing ``T_MAX`` and the quiet limit of the pull-in refresh, the
+ownership limit ``T_RCD + T_MAX + 8``, the sums of the auto-precharge waits
+(``T_RTP + T_RP``, ``T_WR + T_RP``), the one-less load values of the row
+counters and the turnarounds. They are formed over two register stages after
+a write. The timing registers are locked while ``CTRL.ENABLE`` is 1, and an
+APB access takes two cycles, so the derived values have settled before the
+access that sets ``CTRL.ENABLE`` ends. Configuration inputs of ``qz_subch``
+that come from locked registers are registered once on entry.
 
 Read return
 -----------
