@@ -302,15 +302,17 @@ Derived timing values
 ~~~~~~~~~~~~~~~~~~~~~
 
 Every value that the scheduler and the timing tables derive from the timing
-registers is held in registers of ``qz_regs`` (``timing_derived_t``): the
-longest timing ``T_MAX`` and the quiet limit of the pull-in refresh, the
-ownership limit ``T_RCD + T_MAX + 8``, the sums of the auto-precharge waits
-(``T_RTP + T_RP``, ``T_WR + T_RP``), the one-less load values of the row
-counters and the turnarounds. They are formed over two register stages after
-a write. The timing registers are locked while ``CTRL.ENABLE`` is 1, and an
-APB access takes two cycles, so the derived values have settled before the
-access that sets ``CTRL.ENABLE`` ends. Configuration inputs of ``qz_subch``
-that come from locked registers are registered once on entry.
+registers is held in settle registers of the unit that uses it: the longest
+timing ``T_MAX`` and the quiet limit of the pull-in refresh, the ownership
+limit ``T_RCD + T_MAX + 8``, the bound of a forced refresh's wait, the sums
+of the auto-precharge waits (``T_RTP + T_RP``, ``T_WR + T_RP``), the
+one-less load values of the counters and the turnaround comparisons. No
+path runs from a timing register through an adder into a command decision
+in one cycle. A settle chain is at most two registers long. The timing
+registers are locked while ``CTRL.ENABLE`` is 1, and an APB access takes two
+cycles, so every derived value has settled before the access that sets
+``CTRL.ENABLE`` ends. Configuration inputs of ``qz_subch`` that come from
+locked registers are registered once on entry.
 
 Read return
 -----------
