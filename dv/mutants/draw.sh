@@ -85,13 +85,19 @@ def split(text):
     return text[:start], body, None
 
 
+NONBLOCKING = re.compile(r"((?:^|\))\s*" + TARGET + r"\s*)<=")
+HIDDEN = "\x00"
+
+
 def mutate(operator, text):
     _, pattern, replacement = operator
     prefix, expression, _ = split(text)
-    mutated, count = pattern.subn(replacement, expression, count=1)
-    if count == 0 or mutated == expression:
+    # Hide the nonblocking assignment of a one-line if, so <= stays an assignment
+    hidden = NONBLOCKING.sub(lambda match: match.group(1) + HIDDEN, expression)
+    mutated, count = pattern.subn(replacement, hidden, count=1)
+    if count == 0 or mutated == hidden:
         return None
-    return prefix + mutated
+    return prefix + mutated.replace(HIDDEN, "<=")
 
 
 def is_control(name):
@@ -261,6 +267,12 @@ fi
 for class in control data; do
   count=$control_count
   [[ $class == data ]] && count=$data_count
+  # Skip a class with no lines asked, since head -n 0 would stop shuf with a broken pipe
+  if [[ $count -eq 0 ]]; then
+    : >"$work/drawn_$class.txt"
+    echo "draw: 0 $class lines asked"
+    continue
+  fi
   awk -F'\t' -v class="$class" '$5 == class {print $1}' "$work/candidates.tsv" |
     { grep -vxF -f "$work/taken.txt" || true; } |
     shuf --random-source=<(stream "$seed:$class") |
