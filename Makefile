@@ -258,3 +258,6 @@ formal-long:
 
 # Synthesis and layout, outside CI
 -include syn/syn.mk
+
+# Gate-level runs, outside CI
+include dv/gate/gate.mk
