@@ -8,7 +8,9 @@ module tb_gate_reset;
   // GATE is 1 for the netlist, whose top has no parameters
   parameter bit GATE = 1;
   parameter int RESET_CYCLES = 8;
-  parameter int IDLE_CYCLES = 200;
+  // The idle phase outlasts the start-up wait that follows reset (about 2,100
+  // cycles), so that an unknown enable can reach the outputs before CTRL is written.
+  parameter int IDLE_CYCLES = 2500;
   parameter int START_CYCLES = 4000;
   parameter int RUN_CYCLES = 600;
   parameter int MAX_REPORTS = 20;
