@@ -46,10 +46,12 @@ $(GATE_TB): $(GATE_NETLIST) $(TB_SOURCES) $(TB_HEADERS) $(TB_GEN) $(GATE_RAM_MOD
 	@test "$$(cat $(GATE_SYN_DIR)/status)" = 0 || { echo "gate: the last synthesis failed"; exit 1; }
 	@mkdir -p $(@D)
 	@printf '%s\n' $(abspath $(GATE_NETLIST) $(GATE_CELL_MODELS) $(GATE_RAM_MODELS)) > $(GATE_TB_LIST)
-	@echo "gate: building the harness around $(GATE_NETLIST)"
+	@echo "gate: building the harness around $(GATE_NETLIST), log in $(@D)/build.log"
+	@start=$$(date +%s); \
 	$(GATE_VERILATE) $(GATE_VFLAGS) --Mdir $(@D) \
 	  -CFLAGS "$(TB_CFLAGS) -DTB_NUM_SUBCH=1 -DTB_NUM_RANKS=1 -DTB_DATA_BYTES=32" $(abspath $(TB_SOURCES)) \
-	  > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; echo "gate: harness build failed"; exit 1; }
+	  > $(@D)/build.log 2>&1 || { tail -n 20 $(@D)/build.log; echo "gate: harness build failed"; exit 1; }; \
+	echo "gate: harness built in $$(( $$(date +%s) - start )) s"
 
 gate-tb: gate-check $(GATE_TB)
 
