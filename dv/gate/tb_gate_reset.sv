@@ -25,76 +25,76 @@ module tb_gate_reset;
   localparam logic [APB_DATA_W-1:0] CTRL_ENABLE = 32'h1;
   localparam logic [APB_DATA_W-1:0] STATUS_RUNNING = 32'h1;
 
-  logic                                 clk;
-  logic                                 rst_n;
-  logic                                 axi_awvalid;
-  logic                                 axi_awready;
-  logic [                 AXI_ID_W-1:0] axi_awid;
-  logic [               AXI_ADDR_W-1:0] axi_awaddr;
-  logic [                AXI_LEN_W-1:0] axi_awlen;
-  logic [                          2:0] axi_awsize;
-  logic [                          1:0] axi_awburst;
-  logic                                 axi_awlock;
-  logic [                          3:0] axi_awcache;
-  logic [                          2:0] axi_awprot;
-  logic [                          3:0] axi_awqos;
-  logic [                          0:0] axi_awuser;
-  logic                                 axi_wvalid;
-  logic                                 axi_wready;
-  logic [               AXI_DATA_W-1:0] axi_wdata;
-  logic [                   STRB_W-1:0] axi_wstrb;
-  logic                                 axi_wlast;
-  logic                                 axi_bvalid;
-  logic                                 axi_bready;
-  logic [                 AXI_ID_W-1:0] axi_bid;
-  logic [                          1:0] axi_bresp;
-  logic                                 axi_arvalid;
-  logic                                 axi_arready;
-  logic [                 AXI_ID_W-1:0] axi_arid;
-  logic [               AXI_ADDR_W-1:0] axi_araddr;
-  logic [                AXI_LEN_W-1:0] axi_arlen;
-  logic [                          2:0] axi_arsize;
-  logic [                          1:0] axi_arburst;
-  logic                                 axi_arlock;
-  logic [                          3:0] axi_arcache;
-  logic [                          2:0] axi_arprot;
-  logic [                          3:0] axi_arqos;
-  logic                                 axi_rvalid;
-  logic                                 axi_rready;
-  logic [                 AXI_ID_W-1:0] axi_rid;
-  logic [               AXI_DATA_W-1:0] axi_rdata;
-  logic [                          1:0] axi_rresp;
-  logic                                 axi_rlast;
-  logic [                          0:0] axi_ruser;
-  logic                                 apb_psel;
-  logic                                 apb_penable;
-  logic                                 apb_pwrite;
-  logic [               APB_ADDR_W-1:0] apb_paddr;
-  logic [               APB_DATA_W-1:0] apb_pwdata;
-  logic                                 apb_pready;
-  logic [               APB_DATA_W-1:0] apb_prdata;
-  logic                                 apb_pslverr;
-  logic                                 irq;
-  logic                                 adr_req;
-  logic                                 adr_done;
-  logic                                 phy_init_done;
-  logic [                NUM_SUBCH-1:0] phy_row_valid;
-  logic [NUM_SUBCH-1:0][           3:0] phy_row_cmd;
-  logic [NUM_SUBCH-1:0][    RANK_W-1:0] phy_row_rank;
-  logic [NUM_SUBCH-1:0][      BG_W-1:0] phy_row_bg;
-  logic [NUM_SUBCH-1:0][    BANK_W-1:0] phy_row_bank;
-  logic [NUM_SUBCH-1:0][     ROW_W-1:0] phy_row_row;
-  logic [                NUM_SUBCH-1:0] phy_col_valid;
-  logic [                NUM_SUBCH-1:0] phy_col_wr;
-  logic [                NUM_SUBCH-1:0] phy_col_ap;
-  logic [NUM_SUBCH-1:0][    RANK_W-1:0] phy_col_rank;
-  logic [NUM_SUBCH-1:0][      BG_W-1:0] phy_col_bg;
-  logic [NUM_SUBCH-1:0][    BANK_W-1:0] phy_col_bank;
-  logic [NUM_SUBCH-1:0][     COL_W-1:0] phy_col_col;
-  logic [                NUM_SUBCH-1:0] phy_wrdata_valid;
-  logic [NUM_SUBCH-1:0][PHY_DATA_W-1:0] phy_wrdata;
-  logic [                NUM_SUBCH-1:0] phy_rddata_valid;
-  logic [NUM_SUBCH-1:0][PHY_DATA_W-1:0] phy_rddata;
+  logic                                  clk;
+  logic                                  rst_n;
+  logic                                  axi_awvalid;
+  logic                                  axi_awready;
+  logic [  AXI_ID_W-1:0]                 axi_awid;
+  logic [AXI_ADDR_W-1:0]                 axi_awaddr;
+  logic [ AXI_LEN_W-1:0]                 axi_awlen;
+  logic [           2:0]                 axi_awsize;
+  logic [           1:0]                 axi_awburst;
+  logic                                  axi_awlock;
+  logic [           3:0]                 axi_awcache;
+  logic [           2:0]                 axi_awprot;
+  logic [           3:0]                 axi_awqos;
+  logic [           0:0]                 axi_awuser;
+  logic                                  axi_wvalid;
+  logic                                  axi_wready;
+  logic [AXI_DATA_W-1:0]                 axi_wdata;
+  logic [    STRB_W-1:0]                 axi_wstrb;
+  logic                                  axi_wlast;
+  logic                                  axi_bvalid;
+  logic                                  axi_bready;
+  logic [  AXI_ID_W-1:0]                 axi_bid;
+  logic [           1:0]                 axi_bresp;
+  logic                                  axi_arvalid;
+  logic                                  axi_arready;
+  logic [  AXI_ID_W-1:0]                 axi_arid;
+  logic [AXI_ADDR_W-1:0]                 axi_araddr;
+  logic [ AXI_LEN_W-1:0]                 axi_arlen;
+  logic [           2:0]                 axi_arsize;
+  logic [           1:0]                 axi_arburst;
+  logic                                  axi_arlock;
+  logic [           3:0]                 axi_arcache;
+  logic [           2:0]                 axi_arprot;
+  logic [           3:0]                 axi_arqos;
+  logic                                  axi_rvalid;
+  logic                                  axi_rready;
+  logic [  AXI_ID_W-1:0]                 axi_rid;
+  logic [AXI_DATA_W-1:0]                 axi_rdata;
+  logic [           1:0]                 axi_rresp;
+  logic                                  axi_rlast;
+  logic [           0:0]                 axi_ruser;
+  logic                                  apb_psel;
+  logic                                  apb_penable;
+  logic                                  apb_pwrite;
+  logic [APB_ADDR_W-1:0]                 apb_paddr;
+  logic [APB_DATA_W-1:0]                 apb_pwdata;
+  logic                                  apb_pready;
+  logic [APB_DATA_W-1:0]                 apb_prdata;
+  logic                                  apb_pslverr;
+  logic                                  irq;
+  logic                                  adr_req;
+  logic                                  adr_done;
+  logic                                  phy_init_done;
+  logic [ NUM_SUBCH-1:0]                 phy_row_valid;
+  logic [ NUM_SUBCH-1:0][           3:0] phy_row_cmd;
+  logic [ NUM_SUBCH-1:0][    RANK_W-1:0] phy_row_rank;
+  logic [ NUM_SUBCH-1:0][      BG_W-1:0] phy_row_bg;
+  logic [ NUM_SUBCH-1:0][    BANK_W-1:0] phy_row_bank;
+  logic [ NUM_SUBCH-1:0][     ROW_W-1:0] phy_row_row;
+  logic [ NUM_SUBCH-1:0]                 phy_col_valid;
+  logic [ NUM_SUBCH-1:0]                 phy_col_wr;
+  logic [ NUM_SUBCH-1:0]                 phy_col_ap;
+  logic [ NUM_SUBCH-1:0][    RANK_W-1:0] phy_col_rank;
+  logic [ NUM_SUBCH-1:0][      BG_W-1:0] phy_col_bg;
+  logic [ NUM_SUBCH-1:0][    BANK_W-1:0] phy_col_bank;
+  logic [ NUM_SUBCH-1:0][     COL_W-1:0] phy_col_col;
+  logic [ NUM_SUBCH-1:0]                 phy_wrdata_valid;
+  logic [ NUM_SUBCH-1:0][PHY_DATA_W-1:0] phy_wrdata;
+  logic [ NUM_SUBCH-1:0]                 phy_rddata_valid;
+  logic [ NUM_SUBCH-1:0][PHY_DATA_W-1:0] phy_rddata;
 
   // Controller, netlist or RTL
   if (GATE) begin : g_gate
@@ -317,7 +317,8 @@ module tb_gate_reset;
       for (int bit_index = 0; bit_index < NUM_CONTROLS; bit_index++) begin
         if ($isunknown(controls[bit_index]) && reports < MAX_REPORTS) begin
           reports++;
-          $display("gate-reset: cycle %0d %s is %b", cycle, control_names[bit_index], controls[bit_index]);
+          $display("gate-reset: cycle %0d %s is %b", cycle, control_names[bit_index],
+                   controls[bit_index]);
         end
       end
     end
@@ -369,7 +370,8 @@ module tb_gate_reset;
 
   // One APB transfer, setup then access until PREADY
   task automatic apb_access(input logic write, input logic [APB_ADDR_W-1:0] addr,
-                            input logic [APB_DATA_W-1:0] data, output logic [APB_DATA_W-1:0] read_data);
+                            input logic [APB_DATA_W-1:0] data,
+                            output logic [APB_DATA_W-1:0] read_data);
     apb_psel = 1'b1;
     apb_penable = 1'b0;
     apb_pwrite = write;
@@ -377,7 +379,7 @@ module tb_gate_reset;
     apb_pwdata = data;
     next_cycle();
     apb_penable = 1'b1;
-    read_data = 'x;
+    read_data   = 'x;
     for (int wait_cycles = 0; wait_cycles < 16; wait_cycles++) begin
       next_cycle();
       if (apb_pready === 1'b1) begin
@@ -421,13 +423,19 @@ module tb_gate_reset;
     end while (status[0] !== STATUS_RUNNING[0] && cycle - started < START_CYCLES);
     running = status[0] === STATUS_RUNNING[0];
     if (running) $display("gate-reset: controller running at cycle %0d", cycle);
-    else $display("gate-reset: STATUS reads 0x%08h, not running %0d cycles after enable", status, START_CYCLES);
+    else
+      $display(
+          "gate-reset: STATUS reads 0x%08h, not running %0d cycles after enable",
+          status,
+          START_CYCLES
+      );
     repeat (RUN_CYCLES) next_cycle();
 
-    $display("gate-reset: %0d cycles checked after reset, %0d with an unknown control output", checked,
-             unknown_cycles);
+    $display("gate-reset: %0d cycles checked after reset, %0d with an unknown control output",
+             checked, unknown_cycles);
     for (int bit_index = NUM_CONTROLS - 1; bit_index >= 0; bit_index--) begin
-      $display("gate-reset: %s high in %0d cycles", control_names[bit_index], high_cycles[bit_index]);
+      $display("gate-reset: %s high in %0d cycles", control_names[bit_index],
+               high_cycles[bit_index]);
     end
     if (running && unknown_cycles == 0 && checked >= IDLE_CYCLES + RUN_CYCLES) begin
       $display("PASS gate-reset %s", GATE ? "netlist" : "RTL");
