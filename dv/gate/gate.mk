@@ -24,7 +24,7 @@ GATE_VFLAGS := --cc --exe --build --assert --x-assign unique --x-initial unique 
 GATE_RESET_DIR := $(GATE_BUILD)/reset
 GATE_RESET_TB := dv/gate/tb_gate_reset.sv
 
-.PHONY: gate-check gate-test gate-reset gate-tb
+.PHONY: gate-check gate-test gate-list gate-reset gate-tb
 
 gate-check:
 	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
@@ -73,6 +73,16 @@ gate-test: gate-tb
 	  fi; \
 	done; \
 	echo "gate-test: $$passed passed, $$failed failed"; [ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# Every small-build line of the test list on the netlist, with the lines of
+# the simulator's harness
+gate-list: gate-tb
+	@awk '$$1 !~ /^#/ && $$2 == "small"' dv/tests/tests.txt > $(GATE_BUILD)/small_list.txt
+	@echo "gate-list: RTL of commit $$(git rev-parse --short HEAD), $$(wc -l < $(GATE_BUILD)/small_list.txt) lines"
+	@start=$$(date +%s); \
+	TB_BUILD=$(GATE_BUILD) TB_HARNESS=simulator TB_JOBS=$(TB_JOBS) TB_LOGS=$(GATE_BUILD)/list_logs \
+	  dv/tb/run_tests.sh $(GATE_BUILD)/small_list.txt; status=$$?; \
+	echo "gate-list: took $$(( $$(date +%s) - start )) s"; exit $$status
 
 # Reset from X on the netlist and on the RTL of the small build
 gate-reset: gate-check $(GATE_NETLIST)
