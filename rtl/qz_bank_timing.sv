@@ -100,6 +100,21 @@ module qz_bank_timing
   wait_t ras_need1_r;
   wait_t ras_need2_r;
 
+  // Settle the reopen waits of an auto-precharge, less one
+  function automatic act_wait_t sum_minus_one(input wait_t a, input wait_t b);
+    act_wait_t sum;
+    sum = act_wait_t'(a) + act_wait_t'(b);
+    return (sum == '0) ? '0 : sum - 1'b1;
+  endfunction
+
+  act_wait_t rtp_rp_m1_r;
+  act_wait_t wr_rp_m1_r;
+
+  always_ff @(posedge i_clk) begin
+    rtp_rp_m1_r <= sum_minus_one(i_timing.rtp, i_timing.rp);
+    wr_rp_m1_r  <= sum_minus_one(i_timing.wr, i_timing.rp);
+  end
+
   always_ff @(posedge i_clk) begin
     rtp_rp_over1_r <= (ACT_WAIT_W'(i_timing.rtp) + ACT_WAIT_W'(i_timing.rp) > ACT_WAIT_W'(1));
     rtp_rp_over2_r <= (ACT_WAIT_W'(i_timing.rtp) + ACT_WAIT_W'(i_timing.rp) > ACT_WAIT_W'(2));
@@ -174,20 +189,17 @@ module qz_bank_timing
     rfcsb_over1_r <= (minus_one(i_timing.rfcsb) > wait_t'(1));
   end
 
-  // Register the commands of this cycle
-  // Each counter register holds last cycle's count, and last cycle's command
-  // is applied to it combinationally. The issue path then ends in these two
-  // registers rather than in every counter.
-  row_issue_t row_prev_r;
+  // Take the row command from row_issue_r and register the column command
+  // Each counter register holds last cycle's count, and the command picked
+  // last cycle is applied to it combinationally. The row command arrives
+  // already registered, and the column command is registered here, so the pick
+  // path ends in these registers rather than in every counter.
   col_issue_t col_prev_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      row_prev_r     <= '0;
-      row_prev_r.cmd <= ROW_NOP;
-      col_prev_r     <= '0;
+      col_prev_r <= '0;
     end else begin
-      row_prev_r <= i_row_issue;
       col_prev_r <= i_col_issue;
     end
   end
@@ -215,7 +227,6 @@ module qz_bank_timing
         .i_timing_m1 (timing_m1_r),
         .i_row_issue (i_row_issue),
         .i_col_issue (i_col_issue),
-        .i_row_prev  (row_prev_r),
         .i_col_prev  (col_prev_r),
         .i_sr_load   (i_sr_load[r]),
         .o_ready     (rank_ready[r]),
@@ -248,7 +259,6 @@ module qz_bank_timing
     logic open_nxt;
     row_t row_r;
     row_t row_nxt;
-    logic close_pre_r;
     act_wait_t act_wait_r;
     act_wait_t act_wait;
     wait_t ras_wait_r;
@@ -258,7 +268,7 @@ module qz_bank_timing
     wait_t col_wait_r;
     wait_t col_wait;
 
-    // Decode the commands of this cycle
+    // Decode the registered row command and this cycle's column command
     logic row_rank;
     logic act_here;
     logic pre_here;
@@ -275,7 +285,7 @@ module qz_bank_timing
         (i_col_issue.bg == BG_FIELD) && (i_col_issue.bank == BANK_FIELD);
     assign close_pre = pre_here && open_r[b];
 
-    // Update the open row at once
+    // Update the open row
     always_comb begin
       open_nxt = open_r[b];
       row_nxt  = row_r;
@@ -287,17 +297,16 @@ module qz_bank_timing
       end
     end
 
-    // Decode last cycle's commands
+    // Decode last cycle's picks
     logic act_prev;
     logic refsb_prev;
     logic col_prev;
     logic rd_prev;
     logic ap_prev;
 
-    assign act_prev = (row_prev_r.rank == RANK_FIELD) && (row_prev_r.cmd == ROW_ACT) &&
-        (row_prev_r.bg == BG_FIELD) && (row_prev_r.bank == BANK_FIELD);
-    assign refsb_prev = (row_prev_r.rank == RANK_FIELD) && (row_prev_r.cmd == ROW_REFSB) &&
-        (row_prev_r.bank == BANK_FIELD);
+    assign act_prev = act_here;
+    assign refsb_prev = row_rank && (i_row_issue.cmd == ROW_REFSB) &&
+        (i_row_issue.bank == BANK_FIELD);
     assign col_prev = col_prev_r.valid && (col_prev_r.rank == RANK_FIELD) &&
         (col_prev_r.bg == BG_FIELD) && (col_prev_r.bank == BANK_FIELD);
     assign rd_prev = col_prev && (col_prev_r.cmd == COL_RD);
@@ -307,7 +316,6 @@ module qz_bank_timing
     // The tRAS count of last cycle is in its register, since no ACT can reach
     // a bank in the cycle of its column command.
     act_wait_t ap_delay;
-    act_wait_t ap_sum;
     act_wait_t ap_reopen;
 
     // Tell whether the reopen wait of the auto-precharge passes one or two
@@ -319,8 +327,10 @@ module qz_bank_timing
 
     assign ap_delay = rd_prev ? ((rtp_r > ras_wait_r) ?
         act_wait_t'(rtp_r) : act_wait_t'(ras_wait_r)) : act_wait_t'(wr_r);
-    assign ap_sum = ap_delay + act_wait_t'(rp_r);
-    assign ap_reopen = (ap_sum == '0) ? '0 : ap_sum - 1'b1;
+    act_wait_t ras_reopen;
+
+    assign ras_reopen = sum_minus_one(ras_wait_r, rp_r);
+    assign ap_reopen = !rd_prev ? wr_rp_m1_r : ((ras_reopen > rtp_rp_m1_r) ? ras_reopen : rtp_rp_m1_r);
 
     // Apply last cycle's commands to this cycle's counts
     logic act_loaded;
@@ -328,11 +338,11 @@ module qz_bank_timing
     act_wait_t cas_load;
 
     always_comb begin
-      act_loaded = act_prev || close_pre_r || refsb_prev || ap_prev;
+      act_loaded = act_prev || close_pre || refsb_prev || ap_prev;
       act_load   = '0;
       if (act_prev) begin
         act_load = act_wait_t'(timing_m1_r.rc);
-      end else if (close_pre_r) begin
+      end else if (close_pre) begin
         act_load = act_wait_t'(timing_m1_r.rp);
       end else if (refsb_prev) begin
         act_load = act_wait_t'(timing_m1_r.rfcsb);
@@ -357,14 +367,12 @@ module qz_bank_timing
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         open_r[b]      <= 1'b0;
-        close_pre_r    <= 1'b0;
         act_wait_r     <= '0;
         ras_wait_r     <= '0;
         cas_pre_wait_r <= '0;
         col_wait_r     <= '0;
       end else begin
         open_r[b]      <= open_nxt;
-        close_pre_r    <= close_pre;
         act_wait_r     <= act_wait;
         ras_wait_r     <= wait_t'(ras_wait);
         cas_pre_wait_r <= wait_t'(cas_pre_wait);
@@ -390,7 +398,7 @@ module qz_bank_timing
       if (act_prev) begin
         act_load_over0 = rc_over0_r;
         act_load_over1 = rc_over1_r;
-      end else if (close_pre_r) begin
+      end else if (close_pre) begin
         act_load_over0 = rp_over0_r;
         act_load_over1 = rp_over1_r;
       end else if (refsb_prev) begin
@@ -521,13 +529,36 @@ module qz_bank_timing
   assign col_is_rd  = i_col_issue.valid && (i_col_issue.cmd == COL_RD);
   assign col_is_wr  = i_col_issue.valid && (i_col_issue.cmd == COL_WR);
 
+  // Keep the eligibility of the pick cycle for the registered row command
+  logic [NUM_BANK_IDX-1:0] can_act_r;
+  logic [NUM_BANK_IDX-1:0] can_pre_r;
+  logic [NUM_RANKS-1:0] can_preab_r;
+  logic [NUM_RANKS-1:0] can_refab_r;
+  logic [NUM_RANKS-1:0][BANKS_PER_BG-1:0] can_presb_r;
+  logic [NUM_RANKS-1:0][BANKS_PER_BG-1:0] can_refsb_r;
+  logic [NUM_RANKS-1:0] can_sre_r;
+  logic [NUM_RANKS-1:0] can_pde_r;
+  logic [NUM_RANKS-1:0] can_pdx_r;
+
+  always_ff @(posedge i_clk) begin
+    can_act_r   <= o_can_act;
+    can_pre_r   <= o_can_pre;
+    can_preab_r <= o_can_preab;
+    can_refab_r <= o_can_refab;
+    can_presb_r <= o_can_presb;
+    can_refsb_r <= o_can_refsb;
+    can_sre_r   <= o_can_sre;
+    can_pde_r   <= o_can_pde;
+    can_pdx_r   <= o_can_pdx;
+  end
+
   a_act_eligible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_act |-> o_can_act[row_bank])
-  else $error("ACT to bank %0d while can_act is low", row_bank);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_act |-> can_act_r[row_bank])
+  else $error("ACT to bank %0d picked while can_act was low", row_bank);
 
   a_pre_eligible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_pre |-> o_can_pre[row_bank])
-  else $error("PRE to bank %0d while can_pre is low", row_bank);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_pre |-> can_pre_r[row_bank])
+  else $error("PRE to bank %0d picked while can_pre was low", row_bank);
 
   a_rd_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) col_is_rd |-> o_can_rd[col_bank])
@@ -545,43 +576,43 @@ module qz_bank_timing
 
   a_preab_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_row_issue.cmd == ROW_PREAB) |-> o_can_preab[i_row_issue.rank])
+      (i_row_issue.cmd == ROW_PREAB) |-> can_preab_r[i_row_issue.rank])
   else $error("PREab while can_preab is low");
 
   a_refab_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_row_issue.cmd == ROW_REFAB) |-> o_can_refab[i_row_issue.rank])
+      (i_row_issue.cmd == ROW_REFAB) |-> can_refab_r[i_row_issue.rank])
   else $error("REFab while can_refab is low");
 
   a_presb_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_row_issue.cmd == ROW_PRESB) |-> o_can_presb[i_row_issue.rank][i_row_issue.bank])
+      (i_row_issue.cmd == ROW_PRESB) |-> can_presb_r[i_row_issue.rank][i_row_issue.bank])
   else $error("PREsb while can_presb is low");
 
   a_refsb_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_row_issue.cmd == ROW_REFSB) |-> o_can_refsb[i_row_issue.rank][i_row_issue.bank])
+      (i_row_issue.cmd == ROW_REFSB) |-> can_refsb_r[i_row_issue.rank][i_row_issue.bank])
   else $error("REFsb while can_refsb is low");
 
   a_sre_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_row_issue.cmd == ROW_SRE) |-> o_can_sre[i_row_issue.rank])
+      (i_row_issue.cmd == ROW_SRE) |-> can_sre_r[i_row_issue.rank])
   else $error("SRE while can_sre is low");
 
   a_pde_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_row_issue.cmd == ROW_PDE) |-> o_can_pde[i_row_issue.rank])
+      (i_row_issue.cmd == ROW_PDE) |-> can_pde_r[i_row_issue.rank])
   else $error("PDE while can_pde is low");
 
   a_pdx_eligible :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_row_issue.cmd == ROW_PDX) |-> o_can_pdx[i_row_issue.rank])
+      (i_row_issue.cmd == ROW_PDX) |-> can_pdx_r[i_row_issue.rank])
   else $error("PDX while can_pdx is low");
 
   a_row_col_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_col_issue.valid && (row_is_act || row_is_pre) |-> (row_bank != col_bank))
-  else $error("row and column command to one bank in one cycle");
+  else $error("column command to bank %0d in the cycle after a row command to it", col_bank);
 
   // Without a command, this cycle's look-ahead is the next cycle's eligibility
   logic quiet_r;
@@ -605,7 +636,7 @@ module qz_bank_timing
 
   a_look_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quiet_r |-> (o_can_pre == next_pre_r) && (o_can_rd == next_rd_r) &&
+      quiet_r && (i_row_issue.cmd == ROW_NOP) |-> (o_can_pre == next_pre_r) && (o_can_rd == next_rd_r) &&
       (o_can_wr == next_wr_r) && ((o_can_act | reserve_either) == (next_act_r | reserve_either)))
   else $error("look-ahead differs from the eligibility that followed");
 

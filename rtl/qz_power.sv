@@ -17,7 +17,6 @@ module qz_power
     input  logic         [NUM_RANKS-1:0] i_rank_cmd,
     input  logic         [NUM_RANKS-1:0] i_wake,
     input  logic         [NUM_RANKS-1:0] i_rank_open,
-    input  logic         [NUM_RANKS-1:0] i_col_here,
     input  logic         [NUM_RANKS-1:0] i_can_preab,
     input  logic         [NUM_RANKS-1:0] i_can_sre,
     input  logic         [NUM_RANKS-1:0] i_can_srx,
@@ -62,7 +61,7 @@ module qz_power
       case (state_r[r])
         PWR_AWAKE: begin
           want_pde[r] = pd_enabled && !i_drain && i_rank_idle[r] &&
-              (idle_count_r[r] >= i_pd_idle) && i_can_pde[r] && !i_col_here[r];
+              (idle_count_r[r] >= i_pd_idle) && i_can_pde[r];
         end
         PWR_DOWN: begin
           want_urgent[r] = (i_wake[r] || i_drain) && i_can_pdx[r];
@@ -70,10 +69,10 @@ module qz_power
         end
         PWR_SR_ENTRY: begin
           if (i_rank_open[r]) begin
-            want_urgent[r] = i_can_preab[r] && !i_col_here[r];
+            want_urgent[r] = i_can_preab[r];
             urgent_cmd[r]  = ROW_PREAB;
           end else begin
-            want_urgent[r] = i_can_sre[r] && !i_col_here[r];
+            want_urgent[r] = i_can_sre[r];
             urgent_cmd[r]  = ROW_SRE;
           end
         end
@@ -86,37 +85,67 @@ module qz_power
   end
 
   // Pick one rank, waking and ADR work first
+  logic req_valid;
+  logic req_urgent;
+  row_cmd_e req_cmd;
+  logic [RANK_W-1:0] req_rank;
+
   always_comb begin
-    o_req_valid  = 1'b0;
-    o_req_urgent = 1'b0;
-    o_req_cmd    = ROW_PDE;
-    o_req_rank   = '0;
+    req_valid  = 1'b0;
+    req_urgent = 1'b0;
+    req_cmd    = ROW_PDE;
+    req_rank   = '0;
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin
       if (want_pde[r] && !(|want_urgent)) begin
-        o_req_valid = 1'b1;
-        o_req_cmd   = ROW_PDE;
-        o_req_rank  = RANK_W'(r);
+        req_valid = 1'b1;
+        req_cmd   = ROW_PDE;
+        req_rank  = RANK_W'(r);
       end
     end
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin
       if (want_urgent[r]) begin
-        o_req_valid  = 1'b1;
-        o_req_urgent = 1'b1;
-        o_req_cmd    = urgent_cmd[r];
-        o_req_rank   = RANK_W'(r);
+        req_valid  = 1'b1;
+        req_urgent = 1'b1;
+        req_cmd    = urgent_cmd[r];
+        req_rank   = RANK_W'(r);
       end
     end
+  end
+
+  // Register the request, and follow a take from row_issue_r
+  // The request is dropped in the cycle of its take and in the next one, in
+  // which the state and the bank table do not yet show the command.
+  logic take_r;
+  row_cmd_e take_cmd_r;
+  logic [RANK_W-1:0] take_rank_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_req_valid <= 1'b0;
+      take_r      <= 1'b0;
+    end else begin
+      o_req_valid <= req_valid && !i_take && !take_r;
+      take_r      <= i_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_req_urgent <= req_urgent;
+    o_req_cmd    <= req_cmd;
+    o_req_rank   <= req_rank;
+    take_cmd_r   <= o_req_cmd;
+    take_rank_r  <= o_req_rank;
   end
 
   // Step the rank states
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
       logic taken;
-      taken = i_take && (o_req_rank == RANK_W'(r));
+      taken = take_r && (take_rank_r == RANK_W'(r));
       state_nxt[r] = state_r[r];
       case (state_r[r])
         PWR_AWAKE: begin
-          if (taken && (o_req_cmd == ROW_PDE)) begin
+          if (taken && (take_cmd_r == ROW_PDE)) begin
             state_nxt[r] = PWR_DOWN;
           end else if (i_drain && i_drain_idle && i_started && i_active) begin
             state_nxt[r] = PWR_SR_ENTRY;
@@ -128,7 +157,7 @@ module qz_power
           end
         end
         PWR_SR_ENTRY: begin
-          if (taken && (o_req_cmd == ROW_SRE)) begin
+          if (taken && (take_cmd_r == ROW_SRE)) begin
             state_nxt[r] = PWR_SR;
           end else if (!i_drain) begin
             state_nxt[r] = PWR_AWAKE;

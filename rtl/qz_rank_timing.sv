@@ -12,7 +12,6 @@ module qz_rank_timing
     input  timing_t                 i_timing_m1,
     input  row_issue_t              i_row_issue,
     input  col_issue_t              i_col_issue,
-    input  row_issue_t              i_row_prev,
     input  col_issue_t              i_col_prev,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                    i_sr_load,
@@ -42,18 +41,59 @@ module qz_rank_timing
   endfunction
 
   // Zero in this cycle, from last cycle's count and last cycle's load
-  function automatic logic idle_now(input wait_t previous, input logic load, input wait_t value);
-    return (previous <= wait_t'(1)) && !(load && (value != '0));
+  function automatic logic idle_now(input wait_t previous, input logic load, input logic over0);
+    return (previous <= wait_t'(1)) && !(load && over0);
   endfunction
 
   // At most one in this cycle, so zero in the next one
-  function automatic logic idle_next(input wait_t previous, input logic load, input wait_t value);
-    return (previous <= wait_t'(2)) && !(load && (value > wait_t'(1)));
+  function automatic logic idle_next(input wait_t previous, input logic load, input logic over1);
+    return (previous <= wait_t'(2)) && !(load && over1);
   endfunction
 
-  // Every counter register holds last cycle's count. The command of last
-  // cycle is applied on top of it combinationally, which keeps the issue path
-  // of this cycle off the counter loads.
+  // Settle how each timing less one compares with the idle limits
+  // Bit 0 is set when the value passes zero, bit 1 when it passes one. The
+  // self-refresh and power-down entry waits have no look-ahead.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] cksre_over_r;
+  logic [1:0] cpded_over_r;
+  logic [1:0] pd_over_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [1:0] ccd_l_over_r;
+  logic [1:0] ccd_l_wr_over_r;
+  logic [1:0] ccd_s_over_r;
+  logic [1:0] refsbrd_over_r;
+  logic [1:0] rfc_over_r;
+  logic [1:0] rrd_l_over_r;
+  logic [1:0] rrd_s_over_r;
+  logic [1:0] rtrs_over_r;
+  logic [1:0] rtw_over_r;
+  logic [1:0] wtr_l_over_r;
+  logic [1:0] wtr_s_over_r;
+  logic [1:0] xp_over_r;
+  logic [1:0] xs_over_r;
+
+  always_ff @(posedge i_clk) begin
+    ccd_l_over_r <= {(i_timing_m1.ccd_l > wait_t'(1)), (i_timing_m1.ccd_l != '0)};
+    ccd_l_wr_over_r <= {(i_timing_m1.ccd_l_wr > wait_t'(1)), (i_timing_m1.ccd_l_wr != '0)};
+    ccd_s_over_r <= {(i_timing_m1.ccd_s > wait_t'(1)), (i_timing_m1.ccd_s != '0)};
+    cksre_over_r <= {(i_timing_m1.cksre > wait_t'(1)), (i_timing_m1.cksre != '0)};
+    cpded_over_r <= {(i_timing_m1.cpded > wait_t'(1)), (i_timing_m1.cpded != '0)};
+    pd_over_r <= {(i_timing_m1.pd > wait_t'(1)), (i_timing_m1.pd != '0)};
+    refsbrd_over_r <= {(i_timing_m1.refsbrd > wait_t'(1)), (i_timing_m1.refsbrd != '0)};
+    rfc_over_r <= {(i_timing_m1.rfc > wait_t'(1)), (i_timing_m1.rfc != '0)};
+    rrd_l_over_r <= {(i_timing_m1.rrd_l > wait_t'(1)), (i_timing_m1.rrd_l != '0)};
+    rrd_s_over_r <= {(i_timing_m1.rrd_s > wait_t'(1)), (i_timing_m1.rrd_s != '0)};
+    rtrs_over_r <= {(i_timing_m1.rtrs > wait_t'(1)), (i_timing_m1.rtrs != '0)};
+    rtw_over_r <= {(i_timing_m1.rtw > wait_t'(1)), (i_timing_m1.rtw != '0)};
+    wtr_l_over_r <= {(i_timing_m1.wtr_l > wait_t'(1)), (i_timing_m1.wtr_l != '0)};
+    wtr_s_over_r <= {(i_timing_m1.wtr_s > wait_t'(1)), (i_timing_m1.wtr_s != '0)};
+    xp_over_r <= {(i_timing_m1.xp > wait_t'(1)), (i_timing_m1.xp != '0)};
+    xs_over_r <= {(i_timing_m1.xs > wait_t'(1)), (i_timing_m1.xs != '0)};
+  end
+
+  // Every counter register holds last cycle's count. The commands picked last
+  // cycle, the row command from row_issue_r and the registered column command,
+  // are applied on top of it combinationally.
   wait_t [NUM_BG-1:0] act_wait_r;
   wait_t [NUM_BG-1:0] act_wait;
   wait_t [NUM_BG-1:0] rd_wait_r;
@@ -82,7 +122,7 @@ module qz_rank_timing
   logic in_pd_r;
   logic in_pd_nxt;
 
-  // Decode last cycle's commands
+  // Decode last cycle's picks
   logic row_prev_here;
   logic act_prev;
   logic refab_prev;
@@ -98,14 +138,14 @@ module qz_rank_timing
   logic rd_prev_other;
   logic wr_prev_other;
 
-  assign row_prev_here  = (i_row_prev.rank == RANK);
-  assign act_prev       = row_prev_here && (i_row_prev.cmd == ROW_ACT);
-  assign refab_prev     = row_prev_here && (i_row_prev.cmd == ROW_REFAB);
-  assign refsb_prev     = row_prev_here && (i_row_prev.cmd == ROW_REFSB);
-  assign srx_prev       = row_prev_here && (i_row_prev.cmd == ROW_SRX);
-  assign sre_prev       = row_prev_here && (i_row_prev.cmd == ROW_SRE);
-  assign pde_prev       = row_prev_here && (i_row_prev.cmd == ROW_PDE);
-  assign pdx_prev       = row_prev_here && (i_row_prev.cmd == ROW_PDX);
+  assign row_prev_here  = (i_row_issue.rank == RANK);
+  assign act_prev       = row_prev_here && (i_row_issue.cmd == ROW_ACT);
+  assign refab_prev     = row_prev_here && (i_row_issue.cmd == ROW_REFAB);
+  assign refsb_prev     = row_prev_here && (i_row_issue.cmd == ROW_REFSB);
+  assign srx_prev       = row_prev_here && (i_row_issue.cmd == ROW_SRX);
+  assign sre_prev       = row_prev_here && (i_row_issue.cmd == ROW_SRE);
+  assign pde_prev       = row_prev_here && (i_row_issue.cmd == ROW_PDE);
+  assign pdx_prev       = row_prev_here && (i_row_issue.cmd == ROW_PDX);
   assign col_prev_here  = i_col_prev.valid && (i_col_prev.rank == RANK);
   assign col_prev_other = i_col_prev.valid && (i_col_prev.rank != RANK);
   assign rd_prev_here   = col_prev_here && (i_col_prev.cmd == COL_RD);
@@ -122,7 +162,7 @@ module qz_rank_timing
     for (int g = 0; g < NUM_BG; g++) begin
       logic same_bg_act;
       logic same_bg_col;
-      same_bg_act = (i_row_prev.bg == BG_W'(g));
+      same_bg_act = (i_row_issue.bg == BG_W'(g));
       same_bg_col = (i_col_prev.bg == BG_W'(g));
       act_load[g] = same_bg_act ? i_timing_m1.rrd_l : i_timing_m1.rrd_s;
       act_wait[g] = next_wait(act_wait_r[g], act_prev, act_load[g]);
@@ -166,43 +206,35 @@ module qz_rank_timing
     for (int g = 0; g < NUM_BG; g++) begin
       logic same_bg_act;
       logic same_bg_col;
-      same_bg_act = (i_row_prev.bg == BG_W'(g));
-      same_bg_col = (i_col_prev.bg == BG_W'(g));
-      act_over0[g] = same_bg_act ? (i_timing_m1.rrd_l > wait_t'(0)) :
-          (i_timing_m1.rrd_s > wait_t'(0));
-      act_over1[g] = same_bg_act ? (i_timing_m1.rrd_l > wait_t'(1)) :
-          (i_timing_m1.rrd_s > wait_t'(1));
+      same_bg_act  = (i_row_issue.bg == BG_W'(g));
+      same_bg_col  = (i_col_prev.bg == BG_W'(g));
+      act_over0[g] = same_bg_act ? rrd_l_over_r[0] : rrd_s_over_r[0];
+      act_over1[g] = same_bg_act ? rrd_l_over_r[1] : rrd_s_over_r[1];
 
-      rd_over0[g] = 1'b0;
-      rd_over1[g] = 1'b0;
+      rd_over0[g]  = 1'b0;
+      rd_over1[g]  = 1'b0;
       if (rd_prev_here) begin
-        rd_over0[g] = same_bg_col ? (i_timing_m1.ccd_l > wait_t'(0)) :
-            (i_timing_m1.ccd_s > wait_t'(0));
-        rd_over1[g] = same_bg_col ? (i_timing_m1.ccd_l > wait_t'(1)) :
-            (i_timing_m1.ccd_s > wait_t'(1));
+        rd_over0[g] = same_bg_col ? ccd_l_over_r[0] : ccd_s_over_r[0];
+        rd_over1[g] = same_bg_col ? ccd_l_over_r[1] : ccd_s_over_r[1];
       end else if (wr_prev_here) begin
-        rd_over0[g] = same_bg_col ? (i_timing_m1.wtr_l > wait_t'(0)) :
-            (i_timing_m1.wtr_s > wait_t'(0));
-        rd_over1[g] = same_bg_col ? (i_timing_m1.wtr_l > wait_t'(1)) :
-            (i_timing_m1.wtr_s > wait_t'(1));
+        rd_over0[g] = same_bg_col ? wtr_l_over_r[0] : wtr_s_over_r[0];
+        rd_over1[g] = same_bg_col ? wtr_l_over_r[1] : wtr_s_over_r[1];
       end else if (rd_prev_other || wr_prev_other) begin
-        rd_over0[g] = (i_timing_m1.rtrs > wait_t'(0));
-        rd_over1[g] = (i_timing_m1.rtrs > wait_t'(1));
+        rd_over0[g] = rtrs_over_r[0];
+        rd_over1[g] = rtrs_over_r[1];
       end
 
       wr_over0[g] = 1'b0;
       wr_over1[g] = 1'b0;
       if (wr_prev_here) begin
-        wr_over0[g] = same_bg_col ? (i_timing_m1.ccd_l_wr > wait_t'(0)) :
-            (i_timing_m1.ccd_s > wait_t'(0));
-        wr_over1[g] = same_bg_col ? (i_timing_m1.ccd_l_wr > wait_t'(1)) :
-            (i_timing_m1.ccd_s > wait_t'(1));
+        wr_over0[g] = same_bg_col ? ccd_l_wr_over_r[0] : ccd_s_over_r[0];
+        wr_over1[g] = same_bg_col ? ccd_l_wr_over_r[1] : ccd_s_over_r[1];
       end else if (wr_prev_other) begin
-        wr_over0[g] = (i_timing_m1.rtrs > wait_t'(0));
-        wr_over1[g] = (i_timing_m1.rtrs > wait_t'(1));
+        wr_over0[g] = rtrs_over_r[0];
+        wr_over1[g] = rtrs_over_r[1];
       end else if (rd_prev_here || rd_prev_other) begin
-        wr_over0[g] = (i_timing_m1.rtw > wait_t'(0));
-        wr_over1[g] = (i_timing_m1.rtw > wait_t'(1));
+        wr_over0[g] = rtw_over_r[0];
+        wr_over1[g] = rtw_over_r[1];
       end
     end
   end
@@ -231,7 +263,7 @@ module qz_rank_timing
     cpded_wait = next_wait(cpded_wait_r, pde_prev, i_timing_m1.cpded);
     pd_wait = next_wait(pd_wait_r, pde_prev, i_timing_m1.pd);
 
-    // Track power-down at once
+    // Track power-down
     in_pd_nxt = in_pd_r;
     if ((i_row_issue.rank == RANK) && (i_row_issue.cmd == ROW_PDE)) begin
       in_pd_nxt = 1'b1;
@@ -239,7 +271,7 @@ module qz_rank_timing
       in_pd_nxt = 1'b0;
     end
 
-    // Track self-refresh at once, as the bank table tracks open rows
+    // Track self-refresh, as the bank table tracks open rows
     in_sr_nxt = in_sr_r;
     if ((i_row_issue.rank == RANK) && (i_row_issue.cmd == ROW_SRE)) begin
       in_sr_nxt = 1'b1;
@@ -292,14 +324,14 @@ module qz_rank_timing
   logic faw_idle;
 
   assign o_ready = !in_sr_r && !in_pd_r && idle_now(
-      xs_wait_r, srx_prev, i_timing_m1.xs
+      xs_wait_r, srx_prev, xs_over_r[0]
   ) && idle_now(
-      xp_wait_r, pdx_prev, i_timing_m1.xp
+      xp_wait_r, pdx_prev, xp_over_r[0]
   );
   assign refresh_idle = idle_now(
-      rfc_wait_r, refab_prev, i_timing_m1.rfc
+      rfc_wait_r, refab_prev, rfc_over_r[0]
   ) && idle_now(
-      refsb_wait_r, refsb_prev, i_timing_m1.refsbrd
+      refsb_wait_r, refsb_prev, refsbrd_over_r[0]
   );
   assign faw_idle = act_prev ? (faw_r[FAW_DEPTH-2] <= wait_t'(1)) :
       (faw_r[FAW_DEPTH-1] <= wait_t'(1));
@@ -313,14 +345,14 @@ module qz_rank_timing
     end
   end
 
-  assign o_refab_ok = o_ready && idle_now(rfc_wait_r, refab_prev, i_timing_m1.rfc);
+  assign o_refab_ok = o_ready && idle_now(rfc_wait_r, refab_prev, rfc_over_r[0]);
   assign o_refsb_ok = o_ready && refresh_idle;
   assign o_sre_ok = o_ready && refresh_idle;
-  assign o_srx_ok = in_sr_r && idle_now(cksre_wait_r, sre_prev, i_timing_m1.cksre);
+  assign o_srx_ok = in_sr_r && idle_now(cksre_wait_r, sre_prev, cksre_over_r[0]);
   assign o_pdx_ok = in_pd_r && idle_now(
-      cpded_wait_r, pde_prev, i_timing_m1.cpded
+      cpded_wait_r, pde_prev, cpded_over_r[0]
   ) && idle_now(
-      pd_wait_r, pde_prev, i_timing_m1.pd
+      pd_wait_r, pde_prev, pd_over_r[0]
   );
 
   // Rank readiness in the next cycle, before this cycle's commands
@@ -329,14 +361,14 @@ module qz_rank_timing
   logic faw_idle_next;
 
   assign o_ready_next = !in_sr_r && !in_pd_r && idle_next(
-      xs_wait_r, srx_prev, i_timing_m1.xs
+      xs_wait_r, srx_prev, xs_over_r[1]
   ) && idle_next(
-      xp_wait_r, pdx_prev, i_timing_m1.xp
+      xp_wait_r, pdx_prev, xp_over_r[1]
   );
   assign refresh_idle_next = idle_next(
-      rfc_wait_r, refab_prev, i_timing_m1.rfc
+      rfc_wait_r, refab_prev, rfc_over_r[1]
   ) && idle_next(
-      refsb_wait_r, refsb_prev, i_timing_m1.refsbrd
+      refsb_wait_r, refsb_prev, refsbrd_over_r[1]
   );
   assign faw_idle_next = act_prev ? (faw_r[FAW_DEPTH-2] <= wait_t'(2)) :
       (faw_r[FAW_DEPTH-1] <= wait_t'(2));
@@ -368,9 +400,26 @@ module qz_rank_timing
   assign rd_here = col_here && (i_col_issue.cmd == COL_RD);
   assign wr_here = col_here && (i_col_issue.cmd == COL_WR);
 
+  // Keep the eligibility of the pick cycle for the registered row command
+  logic [NUM_BG-1:0] act_ok_r;
+  logic srx_ok_r;
+  logic pdx_ok_r;
+  logic sre_ok_r;
+  wait_t xs_wait_prev_r;
+  wait_t xp_wait_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    act_ok_r       <= o_act_ok;
+    srx_ok_r       <= o_srx_ok;
+    pdx_ok_r       <= o_pdx_ok;
+    sre_ok_r       <= o_sre_ok;
+    xs_wait_prev_r <= xs_wait;
+    xp_wait_prev_r <= xp_wait;
+  end
+
   a_act_ok :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_here |-> o_act_ok[i_row_issue.bg])
-  else $error("ACT issued against rank timing");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) act_here |-> act_ok_r[i_row_issue.bg])
+  else $error("ACT picked against rank timing");
 
   a_rd_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_here |-> o_rd_ok[i_col_issue.bg])
@@ -387,12 +436,12 @@ module qz_rank_timing
 
   a_srx_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_here && (i_row_issue.cmd == ROW_SRX) |-> o_srx_ok)
-  else $error("SRX issued early or outside self-refresh");
+      row_here && (i_row_issue.cmd == ROW_SRX) |-> srx_ok_r)
+  else $error("SRX picked early or outside self-refresh");
 
   a_xs_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (xs_wait != '0) |-> !row_cmd_here && !col_here)
+      ((xs_wait != '0) |-> !col_here) and (row_cmd_here |-> (xs_wait_prev_r == '0)))
   else $error("command to a rank inside its exit time");
 
   a_power_down_quiet :
@@ -402,17 +451,17 @@ module qz_rank_timing
 
   a_pdx_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_here && (i_row_issue.cmd == ROW_PDX) |-> o_pdx_ok)
-  else $error("PDX issued early or outside power-down");
+      row_here && (i_row_issue.cmd == ROW_PDX) |-> pdx_ok_r)
+  else $error("PDX picked early or outside power-down");
 
   a_pde_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_here && (i_row_issue.cmd == ROW_PDE) |-> o_sre_ok)
-  else $error("PDE issued against rank timing");
+      row_here && (i_row_issue.cmd == ROW_PDE) |-> sre_ok_r)
+  else $error("PDE picked against rank timing");
 
   a_xp_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (xp_wait != '0) |-> !row_cmd_here && !col_here)
+      ((xp_wait != '0) |-> !col_here) and (row_cmd_here |-> (xp_wait_prev_r == '0)))
   else $error("command to a rank inside its power-down exit time");
 
   // Without a command, this cycle's look-ahead is the next cycle's eligibility
@@ -432,7 +481,7 @@ module qz_rank_timing
 
   a_look_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      quiet_r |-> (o_ready == ready_next_r) && (o_act_ok == act_next_r) &&
+      quiet_r && (i_row_issue.cmd == ROW_NOP) |-> (o_ready == ready_next_r) && (o_act_ok == act_next_r) &&
       (o_rd_ok == rd_next_r) && (o_wr_ok == wr_next_r))
   else $error("look-ahead differs from the eligibility that followed");
 `endif

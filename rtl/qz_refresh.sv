@@ -57,10 +57,28 @@ module qz_refresh
     end
   end
 
+  // Follow a take from row_issue_r
+  // The request and its command are registers, so the command taken is the
+  // registered one. The machine steps a cycle after the take, as the tables do.
+  logic take_r;
+  row_cmd_e take_cmd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_r <= 1'b0;
+    end else begin
+      take_r <= i_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    take_cmd_r <= o_req_cmd;
+  end
+
   // Settle the debt, a round of four REFsb paying one interval
-  assign ref_taken = i_take && ((o_req_cmd == ROW_REFAB) || (o_req_cmd == ROW_REFSB));
-  assign refresh_done = i_take && ((o_req_cmd == ROW_REFAB) ||
-      ((o_req_cmd == ROW_REFSB) && (index_r == '1)));
+  assign ref_taken = take_r && ((take_cmd_r == ROW_REFAB) || (take_cmd_r == ROW_REFSB));
+  assign refresh_done = take_r && ((take_cmd_r == ROW_REFAB) ||
+      ((take_cmd_r == ROW_REFSB) && (index_r == '1)));
 
   always_comb begin
     debt_nxt  = debt_r;
@@ -70,7 +88,7 @@ module qz_refresh
     end else if (!interval_tick && refresh_done) begin
       debt_nxt = debt_r - 1'b1;
     end
-    if (ref_taken && (o_req_cmd == ROW_REFSB)) begin
+    if (ref_taken && (take_cmd_r == ROW_REFSB)) begin
       index_nxt = index_r + 1'b1;
     end
     if (!i_enable) begin
@@ -92,7 +110,7 @@ module qz_refresh
 
   always_comb begin
     started_nxt = started_r;
-    if (i_take) begin
+    if (take_r) begin
       started_nxt = !ref_taken;
     end else if (held_off && !owed) begin
       started_nxt = 1'b0;
@@ -116,36 +134,63 @@ module qz_refresh
     end
   end
 
-  // Request a refresh
-  // Force at the postponement limit, but never with nothing owed.
-  logic pull_ok;
+  // Form the request from the next state, and register it
+  // Force at the postponement limit, but never with nothing owed. The request
+  // is dropped in the cycle of its take and in the next one, in which the bank
+  // table does not yet show the command.
+  logic owed_nxt;
+  logic held_off_nxt;
+  logic forced_nxt;
+  logic valid_nxt;
+  logic reserve_nxt;
+  row_cmd_e cmd_nxt;
+  logic req_valid_r;
+  logic forced_r;
+  logic reserve_r;
 
-  assign o_owed = i_enable && owed;
-  assign o_forced = i_enable && owed && (debt_r >= postpone_limit);
-  assign pull_ok = (debt_r > pullin_floor);
-  assign o_req_valid = o_forced || (i_enable && started_r && owed) ||
-      (i_enable && !held_off && (started_r || pull_ok));
-  assign o_req_index = index_r;
+  assign owed_nxt = (debt_nxt > debt_t'(0));
+  assign held_off_nxt = owed_nxt ? i_busy : i_pull_busy;
+  assign forced_nxt = owed_nxt && (debt_nxt >= postpone_limit);
+  assign valid_nxt = forced_nxt || (started_nxt && owed_nxt) ||
+      (!held_off_nxt && (started_nxt || (debt_nxt > pullin_floor)));
+  assign reserve_nxt = forced_nxt || (started_nxt && (owed_nxt || !held_off_nxt));
 
   always_comb begin
     if (i_samebank) begin
-      o_req_cmd = i_index_open[index_r] ? ROW_PRESB : ROW_REFSB;
+      cmd_nxt = i_index_open[index_nxt] ? ROW_PRESB : ROW_REFSB;
     end else begin
-      o_req_cmd = i_rank_open ? ROW_PREAB : ROW_REFAB;
+      cmd_nxt = i_rank_open ? ROW_PREAB : ROW_REFAB;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+      forced_r    <= 1'b0;
+      reserve_r   <= 1'b0;
+    end else begin
+      req_valid_r <= i_enable && valid_nxt && !i_take && !take_r;
+      forced_r    <= i_enable && forced_nxt;
+      reserve_r   <= i_enable && reserve_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_req_cmd <= cmd_nxt;
+  end
+
+  assign o_owed = i_enable && owed;
+  assign o_forced = i_enable && forced_r;
+  assign o_req_valid = i_enable && req_valid_r;
+  assign o_req_index = index_r;
 
   // Reserve the banks of a forced refresh
   // A refresh that has precharged its banks also keeps them, because an ACT
   // between its PRE and REF would cost the precharge and can repeat forever.
-  logic reserve;
-
-  assign reserve = o_forced || (started_r && (owed || !held_off));
-
   always_comb begin
-    o_reserve_rank  = reserve && !i_samebank;
+    o_reserve_rank  = i_enable && reserve_r && !i_samebank;
     o_reserve_index = '0;
-    if (reserve && i_samebank) begin
+    if (i_enable && reserve_r && i_samebank) begin
       o_reserve_index[index_r] = 1'b1;
     end
   end
@@ -165,14 +210,24 @@ module qz_refresh
   else $error("refresh take without a request");
 
   // A forced refresh keeps its banks reserved until its REF
+  logic ref_take_now;
+
+  assign ref_take_now = i_take && ((o_req_cmd == ROW_REFAB) || (o_req_cmd == ROW_REFSB));
+
   a_reserve_until_ref :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_forced && !ref_taken |=> !i_enable || o_reserve_rank || (o_reserve_index != '0))
+      o_forced && !ref_take_now && !ref_taken |=>
+      !i_enable || o_reserve_rank || (o_reserve_index != '0))
   else $error("forced refresh gave up its banks before its REF");
 
   a_started_settles :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r && i_take |-> ref_taken)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r && take_r |-> ref_taken)
   else $error("second precharge step of one refresh");
+
+  // The request follows no take for two cycles
+  a_request_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |=> !o_req_valid ##1 !o_req_valid)
+  else $error("refresh request in the two cycles after its take");
 `endif
 `endif
 

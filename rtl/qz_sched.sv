@@ -119,6 +119,8 @@ module qz_sched
   logic started;
   logic started_r;
   logic [NUM_RANKS-1:0] rank_ready;
+  row_issue_t row_issue_r;
+  logic host_row_r;
 
   always_comb begin
     state_nxt = state_r;
@@ -161,7 +163,7 @@ module qz_sched
       started_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
-      if (started || (o_row_issue.cmd != ROW_NOP)) begin
+      if (started || (row_issue_r.cmd != ROW_NOP)) begin
         started_r <= 1'b1;
       end
     end
@@ -203,7 +205,7 @@ module qz_sched
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_timing    (i_timing),
-      .i_row_issue (o_row_issue),
+      .i_row_issue (row_issue_r),
       .i_col_issue (o_col_issue),
       .i_sr_load   (sr_load),
       .i_reserve   (reserve),
@@ -299,7 +301,8 @@ module qz_sched
   // Find the longest programmed timing in two steps, group maxima first
   // The refresh interval is not a wait. A chain of 25 compares missed the
   // clock, and the timings change only while the controller is stopped, so
-  // the extra cycle costs nothing.
+  // the extra cycle costs nothing. The limits are formed beside the second
+  // step, so no derived value is more than two registers from the timings.
   localparam int TIMING_GROUPS = 5;
 
   function automatic logic [TIMING_W-1:0] longest_of(
@@ -315,6 +318,7 @@ module qz_sched
   endfunction
 
   logic [TIMING_GROUPS-1:0][TIMING_W-1:0] group_longest_r;
+  logic [TIMING_W-1:0] rcd_r;
 
   always_ff @(posedge i_clk) begin
     group_longest_r[0] <= longest_of(
@@ -332,26 +336,26 @@ module qz_sched
     group_longest_r[4] <= longest_of(
         i_timing.xs, i_timing.cksre, i_timing.cpded, i_timing.pd, i_timing.wl
     );
+    rcd_r <= i_timing.rcd;
   end
 
   // A queued request can wait the longest timing without a candidate, and a
   // row owner holds its row for T_RCD beyond that
-  // The limits follow the longest timing a cycle later, which keeps the
-  // search and the adders in separate cycles.
-  logic [TIMING_W-1:0] longest_r;
+  logic [TIMING_W-1:0] longest;
   logic [QUIET_W-1:0] quiet_limit_r;
   logic [OWN_W-1:0] own_limit_r;
 
+  assign longest = longest_of(
+      group_longest_r[0],
+      group_longest_r[1],
+      group_longest_r[2],
+      group_longest_r[3],
+      group_longest_r[4]
+  );
+
   always_ff @(posedge i_clk) begin
-    longest_r <= longest_of(
-        group_longest_r[0],
-        group_longest_r[1],
-        group_longest_r[2],
-        group_longest_r[3],
-        group_longest_r[4]
-    );
-    quiet_limit_r <= QUIET_W'(longest_r) + QUIET_W'(QUIET_MARGIN);
-    own_limit_r <= OWN_W'(i_timing.rcd) + OWN_W'(longest_r) + OWN_W'(QUIET_MARGIN);
+    quiet_limit_r <= QUIET_W'(longest) + QUIET_W'(QUIET_MARGIN);
+    own_limit_r   <= OWN_W'(rcd_r) + OWN_W'(longest) + OWN_W'(QUIET_MARGIN);
   end
 
   // Find ranks with work of any requester
@@ -390,9 +394,9 @@ module qz_sched
           (i_scrub_row.valid && (i_scrub_row.addr.rank == RANK_W'(r))) ||
           (i_scrub_col.valid && (i_scrub_col.addr.rank == RANK_W'(r)));
       rank_host_cmd[r] = (o_col_issue.valid && (o_col_issue.rank == RANK_W'(r))) ||
-          ((o_rd_row_take || o_wq_row_take) && (o_row_issue.rank == RANK_W'(r)));
+          (host_row_r && (row_issue_r.rank == RANK_W'(r)));
       rank_cmd[r] = (o_col_issue.valid && (o_col_issue.rank == RANK_W'(r))) ||
-          ((o_row_issue.cmd != ROW_NOP) && (o_row_issue.rank == RANK_W'(r)));
+          ((row_issue_r.cmd != ROW_NOP) && (row_issue_r.rank == RANK_W'(r)));
       rank_quiet_nxt[r] = rank_quiet_r[r];
       if (!serving || rank_wanted[r] || aux_wanted[r] || rank_host_cmd[r]) begin
         rank_quiet_nxt[r] = '0;
@@ -427,7 +431,6 @@ module qz_sched
   row_cmd_e pwr_cmd;
   logic [RANK_W-1:0] pwr_rank;
   logic pwr_take;
-  logic [NUM_RANKS-1:0] col_rank;
 
   qz_power #(
       .NUM_RANKS(NUM_RANKS)
@@ -444,7 +447,6 @@ module qz_sched
       .i_rank_cmd    (rank_cmd),
       .i_wake        (rank_wake),
       .i_rank_open   (rank_open),
-      .i_col_here    (col_rank),
       .i_can_preab   (can_preab),
       .i_can_sre     (can_sre),
       .i_can_srx     (can_srx),
@@ -580,6 +582,7 @@ module qz_sched
 
   // Keep the picks off ranks that power control holds, and off owned rows
   logic [NUM_BANK_IDX-1:0] owned;
+  row_issue_t row_pick;
 
   always_comb begin
     o_can_pre = '0;
@@ -607,6 +610,7 @@ module qz_sched
       .i_write_mode    (write_mode_r),
       .i_drain         (i_drain),
       .i_own_limit     (own_limit_r),
+      .i_row_issue_r   (row_issue_r),
       .i_rd_credit_ok  (i_rd_credit_ok),
       .i_blk           (i_blk),
       .i_rd_col_cand   (i_rd_col_cand),
@@ -638,6 +642,11 @@ module qz_sched
       .i_can_refab     (can_refab),
       .i_can_presb     (can_presb),
       .i_can_refsb     (can_refsb),
+      .i_can_sre       (can_sre),
+      .i_can_srx       (can_srx),
+      .i_can_pde       (can_pde),
+      .i_can_pdx       (can_pdx),
+      .i_rank_idle     (rank_idle),
       .i_asleep        (rank_asleep),
       .i_ref_valid     (ref_valid),
       .i_ref_cmd       (ref_cmd),
@@ -659,26 +668,46 @@ module qz_sched
       .o_scrub_row_take(o_scrub_row_take),
       .o_ref_take      (ref_take),
       .o_pwr_take      (pwr_take),
-      .o_col_rank      (col_rank),
       .o_owned         (owned),
-      .o_row_issue     (o_row_issue),
+      .o_row_pick      (row_pick),
       .o_col_issue     (o_col_issue)
   );
 
-  assign o_row_bcast_valid = (o_row_issue.cmd != ROW_NOP);
-  assign o_row_bcast = o_row_issue;
+  // Register the row command
+  // The PHY, the tables and the queues all take the row command from here, a
+  // cycle after its pick, so the pick path ends in this register.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_issue_r     <= '0;
+      row_issue_r.cmd <= ROW_NOP;
+      host_row_r      <= 1'b0;
+    end else begin
+      row_issue_r <= row_pick;
+      host_row_r  <= o_rd_row_take || o_wq_row_take;
+    end
+  end
+
+  assign o_row_issue = row_issue_r;
+  assign o_row_bcast_valid = (row_issue_r.cmd != ROW_NOP);
+  assign o_row_bcast = row_issue_r;
 
 `ifndef SYNTHESIS
 `ifndef FORMAL
   // Bound a forced refresh step by the longest wait its banks can impose
+  // The sum settles in two register steps, as the hardware limits do.
   logic [NUM_RANKS-1:0][FORCE_WAIT_W-1:0] force_wait_r;
-  logic [FORCE_WAIT_W-1:0] force_bound;
+  logic [2:0][FORCE_WAIT_W-1:0] force_part_r;
+  logic [FORCE_WAIT_W-1:0] force_bound_r;
 
-  assign force_bound = FORCE_WAIT_W'(i_timing.ras) + FORCE_WAIT_W'(i_timing.rtp) +
-      FORCE_WAIT_W'(i_timing.wr) + FORCE_WAIT_W'(i_timing.rp) + FORCE_WAIT_W'(i_timing.rc) +
-      FORCE_WAIT_W'(i_timing.rfc) + FORCE_WAIT_W'(i_timing.rfcsb) +
-      FORCE_WAIT_W'(i_timing.refsbrd) + FORCE_WAIT_W'(i_timing.cpded) +
-      FORCE_WAIT_W'(i_timing.pd) + FORCE_WAIT_W'(i_timing.xp) + FORCE_WAIT_W'(16);
+  always_ff @(posedge i_clk) begin
+    force_part_r[0] <= FORCE_WAIT_W'(i_timing.ras) + FORCE_WAIT_W'(i_timing.rtp) +
+        FORCE_WAIT_W'(i_timing.wr) + FORCE_WAIT_W'(i_timing.rp);
+    force_part_r[1] <= FORCE_WAIT_W'(i_timing.rc) + FORCE_WAIT_W'(i_timing.rfc) +
+        FORCE_WAIT_W'(i_timing.rfcsb) + FORCE_WAIT_W'(i_timing.refsbrd);
+    force_part_r[2] <= FORCE_WAIT_W'(i_timing.cpded) + FORCE_WAIT_W'(i_timing.pd) +
+        FORCE_WAIT_W'(i_timing.xp) + FORCE_WAIT_W'(16);
+    force_bound_r <= force_part_r[0] + force_part_r[1] + force_part_r[2];
+  end
 
   always_ff @(posedge i_clk) begin
     for (int r = 0; r < NUM_RANKS; r++) begin
@@ -692,7 +721,7 @@ module qz_sched
 
   for (genvar r = 0; r < NUM_RANKS; r++) begin : g_refresh_checks
     a_forced_progress :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) force_wait_r[r] <= force_bound)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) force_wait_r[r] <= force_bound_r)
     else $error("forced refresh of rank %0d stalled for %0d cycles", r, force_wait_r[r]);
 
     // A rank leaves self-refresh with no refresh debt
@@ -702,6 +731,39 @@ module qz_sched
     ) |-> !ref_owed[r] && !ref_forced[r])
     else $error("rank %0d left self-refresh with a refresh owed", r);
   end
+
+  // Hold in row_issue_r only the command picked in the cycle before
+  a_row_issue_from_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_issue_r == $past(row_pick))
+  else $error("row_issue_r differs from the row command picked in the cycle before");
+
+  a_bcast_is_issue :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_row_bcast == o_row_issue) && (o_row_bcast_valid == (o_row_issue.cmd != ROW_NOP)))
+  else $error("row broadcast differs from the row issue");
+
+  // Keep the column command as the PHY sees it, beside the row command
+  // Both reach the PHY ports a cycle after their pick, so a checker that
+  // watches the PHY's order takes row_issue_r with this register.
+  // Only the bank fields are compared here
+  /* verilator lint_off UNUSEDSIGNAL */
+  col_issue_t col_issue_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      col_issue_r <= '0;
+    end else begin
+      col_issue_r <= o_col_issue;
+    end
+  end
+
+  a_phy_row_col_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      col_issue_r.valid && ((row_issue_r.cmd == ROW_ACT) || (row_issue_r.cmd == ROW_PRE)) |->
+      ({col_issue_r.rank, col_issue_r.bg, col_issue_r.bank} !=
+       {row_issue_r.rank, row_issue_r.bg, row_issue_r.bank}))
+  else $error("row and column command to one bank in one PHY cycle");
 
   a_no_start_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain && !started |->
@@ -752,11 +814,11 @@ module qz_sched
 
   always_ff @(posedge i_clk) begin
     progress_bound_r <= WATCH_W'(RQ_DEPTH + WQ_DEPTH + 1) *
-        (WATCH_W'(6) * WATCH_W'(longest_r) + WATCH_W'(16)) +
+        (WATCH_W'(6) * WATCH_W'(longest) + WATCH_W'(16)) +
         WATCH_W'((i_cfg.starve_cap > i_cfg.write_age_cap) ? i_cfg.starve_cap : i_cfg.write_age_cap);
   end
 
-  assign watch_row_bank = {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank};
+  assign watch_row_bank = {row_pick.rank, row_pick.bg, row_pick.bank};
   assign watch_col_bank = {o_col_issue.rank, o_col_issue.bg, o_col_issue.bank};
 
   always_comb begin
@@ -784,7 +846,7 @@ module qz_sched
         if (!i_rst_n || watch_done[q][b]) begin
           watch_valid_r[q][b] <= 1'b0;
           watch_count_r[q][b] <= '0;
-        end else if ((o_row_issue.cmd == ROW_ACT) && (watch_row_bank == bank_idx_t'(b)) &&
+        end else if ((row_pick.cmd == ROW_ACT) && (watch_row_bank == bank_idx_t'(b)) &&
                      ((q == WATCH_RD) ? o_rd_row_take : o_wq_row_take) && !watch_valid_r[q][b]) begin
           watch_valid_r[q][b] <= 1'b1;
           watch_idx_r[q][b]   <= (q == WATCH_RD) ? i_rd_row_cand.idx : i_wq_row_cand.idx;

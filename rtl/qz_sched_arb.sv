@@ -12,6 +12,10 @@ module qz_sched_arb
     input  logic                                             i_write_mode,
     input  logic                                             i_drain,
     input  logic        [       OWN_W-1:0]                   i_own_limit,
+    // Only the command and bank fields of the registered row command are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  row_issue_t                                       i_row_issue_r,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                             i_rd_credit_ok,
     input  line_bcast_t                                      i_blk,
     // The row of a column request is checked here, the column of a row request is not
@@ -46,6 +50,11 @@ module qz_sched_arb
     input  logic        [   NUM_RANKS-1:0]                   i_can_refab,
     input  logic        [   NUM_RANKS-1:0][BANKS_PER_BG-1:0] i_can_presb,
     input  logic        [   NUM_RANKS-1:0][BANKS_PER_BG-1:0] i_can_refsb,
+    input  logic        [   NUM_RANKS-1:0]                   i_can_sre,
+    input  logic        [   NUM_RANKS-1:0]                   i_can_srx,
+    input  logic        [   NUM_RANKS-1:0]                   i_can_pde,
+    input  logic        [   NUM_RANKS-1:0]                   i_can_pdx,
+    input  logic        [   NUM_RANKS-1:0]                   i_rank_idle,
     input  logic        [   NUM_RANKS-1:0]                   i_asleep,
     input  logic        [   NUM_RANKS-1:0]                   i_ref_valid,
     input  row_cmd_e    [   NUM_RANKS-1:0]                   i_ref_cmd,
@@ -67,9 +76,8 @@ module qz_sched_arb
     output logic                                             o_scrub_row_take,
     output logic        [   NUM_RANKS-1:0]                   o_ref_take,
     output logic                                             o_pwr_take,
-    output logic        [   NUM_RANKS-1:0]                   o_col_rank,
     output logic        [NUM_BANK_IDX-1:0]                   o_owned,
-    output row_issue_t                                       o_row_issue,
+    output row_issue_t                                       o_row_pick,
     output col_issue_t                                       o_col_issue
 );
 
@@ -133,6 +141,65 @@ module qz_sched_arb
     end
   end
 
+  // Mask the banks of the registered row command
+  // The tables show the command in row_issue_r only from the next cycle, so
+  // in this cycle every command to the banks it acts on, and every ACT to the
+  // rank of an ACT, is refused. The decode reads the register alone.
+  logic [NUM_BANK_IDX-1:0] mask_bank;
+  logic [NUM_RANKS-1:0] mask_act_rank;
+  logic [NUM_RANKS-1:0] mask_rank;
+  logic [NUM_RANKS-1:0][BANKS_PER_BG-1:0] mask_index;
+
+  always_comb begin
+    mask_bank = '0;
+    mask_act_rank = '0;
+    mask_rank = '0;
+    mask_index = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic same_rank;
+      logic same_bank;
+      logic same_index;
+      same_rank  = (i_row_issue_r.rank == RANK_W'(b / BANKS_PER_RANK));
+      same_index = same_rank && (i_row_issue_r.bank == BANK_W'(b % BANKS_PER_BG));
+      same_bank  = same_index && (i_row_issue_r.bg == BG_W'((b / BANKS_PER_BG) % NUM_BG));
+      case (i_row_issue_r.cmd)
+        ROW_NOP: mask_bank[b] = 1'b0;
+        ROW_ACT, ROW_PRE: mask_bank[b] = same_bank;
+        ROW_PRESB, ROW_REFSB: mask_bank[b] = same_index;
+        default: mask_bank[b] = same_rank;
+      endcase
+    end
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      mask_act_rank[r] = (i_row_issue_r.cmd == ROW_ACT) && (i_row_issue_r.rank == RANK_W'(r));
+      mask_rank[r] = |mask_bank[r*BANKS_PER_RANK+:BANKS_PER_RANK];
+      for (int g = 0; g < NUM_BG; g++) begin
+        for (int i = 0; i < BANKS_PER_BG; i++) begin
+          mask_index[r][i] = mask_index[r][i] || mask_bank[r*BANKS_PER_RANK+g*BANKS_PER_BG+i];
+        end
+      end
+    end
+  end
+
+  // Apply the mask to this cycle's eligibility
+  logic [NUM_BANK_IDX-1:0] can_act;
+  logic [NUM_BANK_IDX-1:0] can_pre;
+  logic [NUM_BANK_IDX-1:0] can_rd;
+  logic [NUM_BANK_IDX-1:0] can_wr;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      logic act_rank;
+      act_rank = 1'b0;
+      if (b < NUM_BANKS) begin
+        act_rank = mask_act_rank[b/BANKS_PER_RANK];
+      end
+      can_act[b] = i_can_act[b] && !mask_bank[b] && !act_rank;
+      can_pre[b] = i_can_pre[b] && !mask_bank[b];
+      can_rd[b]  = i_can_rd[b] && !mask_bank[b];
+      can_wr[b]  = i_can_wr[b] && !mask_bank[b];
+    end
+  end
+
   // Owners of the open rows, kept below with the row slot
   typedef enum logic [1:0] {
     OWN_RD,
@@ -184,18 +251,18 @@ module qz_sched_arb
 
   // Column commands stay off reserved banks so a forced precharge can go
   assign rd_col_ok = i_serving && !i_write_mode && !i_drain && i_rd_col_cand.valid &&
-      i_rd_credit_ok && i_can_rd[rd_col_bank] && !i_reserve[rd_col_bank] && awake[rd_col_bank] &&
+      i_rd_credit_ok && can_rd[rd_col_bank] && !i_reserve[rd_col_bank] && awake[rd_col_bank] &&
       !rd_blocked;
   assign rmw_col_ok = i_serving && i_rmw_col_cand.valid && i_rd_credit_ok &&
-      i_can_rd[rmw_col_bank] && !i_reserve[rmw_col_bank] && awake[rmw_col_bank] && !rmw_blocked;
-  assign wr_col_ok = i_serving && i_write_mode && i_wr_col_cand.valid && i_can_wr[wr_col_bank] &&
+      can_rd[rmw_col_bank] && !i_reserve[rmw_col_bank] && awake[rmw_col_bank] && !rmw_blocked;
+  assign wr_col_ok = i_serving && i_write_mode && i_wr_col_cand.valid && can_wr[wr_col_bank] &&
       !i_reserve[wr_col_bank] && awake[wr_col_bank] && !wr_blocked;
   assign rec_col_ok = i_serving && i_rec_col.valid && rec_row_open &&
       !i_reserve[rec_col_bank] && awake[rec_col_bank] &&
-      ((i_rec_col.cmd == COL_RD) ? (i_can_rd[rec_col_bank] && i_rd_credit_ok) :
-                                   i_can_wr[rec_col_bank]);
+      ((i_rec_col.cmd == COL_RD) ? (can_rd[rec_col_bank] && i_rd_credit_ok) :
+                                   can_wr[rec_col_bank]);
   assign scrub_col_ok = i_serving && !i_drain && i_scrub_col.valid && (i_scrub_col.cmd == COL_RD) &&
-      scrub_row_open && i_rd_credit_ok && i_can_rd[scrub_col_bank] &&
+      scrub_row_open && i_rd_credit_ok && can_rd[scrub_col_bank] &&
       !i_reserve[scrub_col_bank] && awake[scrub_col_bank] && !scrub_blocked;
 
   // Arbitrate the column slot
@@ -307,9 +374,28 @@ module qz_sched_arb
   assign o_rec_col_take = (col_sel == COL_SEL_REC);
   assign o_scrub_col_take = (col_sel == COL_SEL_SCRUB);
 
+  // Find the banks and ranks of this cycle's column command from the takes
+  // The row slot reads these instead of the muxed column command, so the
+  // address compares run beside the column checks and only the takes come late.
+  logic [NUM_RANKS-1:0] col_rank;
+
+  function automatic logic col_on_bank(
+      input bank_idx_t bank, input logic rd_take, input logic rmw_take, input logic wr_take,
+      input logic rec_take, input logic scrub_take, input bank_idx_t rd_bank,
+      input bank_idx_t rmw_bank, input bank_idx_t wr_bank, input bank_idx_t rec_bank,
+      input bank_idx_t scrub_bank);
+    return (rd_take && (rd_bank == bank)) || (rmw_take && (rmw_bank == bank)) ||
+        (wr_take && (wr_bank == bank)) || (rec_take && (rec_bank == bank)) ||
+        (scrub_take && (scrub_bank == bank));
+  endfunction
+
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      o_col_rank[r] = o_col_issue.valid && (o_col_issue.rank == RANK_W'(r));
+      col_rank[r] = (o_rd_col_take && (i_rd_col_cand.addr.rank == RANK_W'(r))) ||
+          (o_rmw_col_take && (i_rmw_col_cand.addr.rank == RANK_W'(r))) ||
+          (o_wr_col_take && (i_wr_col_cand.addr.rank == RANK_W'(r))) ||
+          (o_rec_col_take && (i_rec_col.addr.rank == RANK_W'(r))) ||
+          (o_scrub_col_take && (i_scrub_col.addr.rank == RANK_W'(r)));
     end
   end
 
@@ -324,13 +410,13 @@ module qz_sched_arb
     if (!i_rst_n) begin
       fresh_valid_r <= '0;
     end else begin
-      fresh_valid_r <= {fresh_valid_r[FRESH_CYCLES-2:0], (o_row_issue.cmd == ROW_ACT)};
+      fresh_valid_r <= {fresh_valid_r[FRESH_CYCLES-2:0], (i_row_issue_r.cmd == ROW_ACT)};
     end
   end
 
   always_ff @(posedge i_clk) begin
     fresh_bank_r <= {
-      fresh_bank_r[FRESH_CYCLES-2:0], {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank}
+      fresh_bank_r[FRESH_CYCLES-2:0], {i_row_issue_r.rank, i_row_issue_r.bg, i_row_issue_r.bank}
     };
   end
 
@@ -353,13 +439,18 @@ module qz_sched_arb
   logic [NUM_BANKS-1:0] own_col_done;
   logic [NUM_BANK_IDX-1:0][OWN_W-1:0] own_age_r;
   logic own_set;
+  logic own_set_r;
   own_src_e own_set_src;
+  own_src_e own_set_src_r;
   logic [WQ_IDX_W-1:0] own_set_idx;
+  logic [WQ_IDX_W-1:0] own_set_idx_r;
   bank_idx_t issue_bank;
 
-  assign issue_bank = {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank};
-  assign own_set = (o_row_issue.cmd == ROW_ACT) &&
-      (o_rd_row_take || o_wq_row_take || o_scrub_row_take);
+  // Set the owner from row_issue_r, as the bank table takes the ACT
+  assign own_set = (o_rd_row_take && (i_rd_row_cand.cmd == ROW_ACT)) ||
+      (o_wq_row_take && (i_wq_row_cand.cmd == ROW_ACT)) ||
+      (o_scrub_row_take && (i_scrub_row.cmd == ROW_ACT));
+  assign issue_bank = {i_row_issue_r.rank, i_row_issue_r.bg, i_row_issue_r.bank};
 
   always_comb begin
     own_set_src = OWN_SCRUB;
@@ -371,6 +462,19 @@ module qz_sched_arb
       own_set_src = OWN_WQ;
       own_set_idx = i_wq_row_cand.idx;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      own_set_r <= 1'b0;
+    end else begin
+      own_set_r <= own_set;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    own_set_src_r <= own_set_src;
+    own_set_idx_r <= own_set_idx;
   end
 
   // Release a row at its owner's column command, at a close, when a drain
@@ -405,7 +509,7 @@ module qz_sched_arb
       expired = (own_age_r[b] >= i_own_limit);
       own_valid_nxt[b] = own_valid_r[b] && i_bank_state[b].open && !col_done && !drain_off &&
           !expired;
-      if (own_set && (issue_bank == bank_idx_t'(b))) begin
+      if (own_set_r && (issue_bank == bank_idx_t'(b))) begin
         own_valid_nxt[b] = 1'b1;
       end
     end
@@ -426,9 +530,9 @@ module qz_sched_arb
         own_src_r[b] <= OWN_RD;
         own_idx_r[b] <= '0;
         own_age_r[b] <= '0;
-      end else if (own_set && (issue_bank == bank_idx_t'(b))) begin
-        own_src_r[b] <= own_set_src;
-        own_idx_r[b] <= own_set_idx;
+      end else if (own_set_r && (issue_bank == bank_idx_t'(b))) begin
+        own_src_r[b] <= own_set_src_r;
+        own_idx_r[b] <= own_set_idx_r;
         own_age_r[b] <= '0;
       end else if (own_age_r[b] != '1) begin
         own_age_r[b] <= own_age_r[b] + 1'b1;
@@ -450,8 +554,8 @@ module qz_sched_arb
   logic [NUM_BANK_IDX-1:0] host_pre_ok;
   logic [NUM_BANK_IDX-1:0] scrub_pre_ok;
 
-  assign rh_act_ok = i_can_act & awake;
-  assign rh_pre_ok = i_can_pre & awake;
+  assign rh_act_ok = can_act & awake;
+  assign rh_pre_ok = can_pre & awake;
   assign rec_act_ok = rh_act_ok & ~i_rh_act_block & {NUM_BANK_IDX{!i_rh_mitig_only}};
   assign rec_pre_ok = rh_pre_ok & ~i_rh_act_block;
   assign low_act_ok = rec_act_ok & ~held_rec;
@@ -460,18 +564,100 @@ module qz_sched_arb
   assign scrub_pre_ok = low_pre_ok & ~own_valid_r;
 
   // Check row requests
-  // Only the command and the bank fields of a request are read
+  // Only the command and the bank fields of a request are read. A PRE waits
+  // for a column command to its bank in the same cycle.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic row_req_ok(input logic valid, input row_cmd_e cmd,
                                       input dram_addr_t addr, input logic [NUM_BANK_IDX-1:0] act_ok,
-                                      input logic [NUM_BANK_IDX-1:0] pre_ok, input logic col_valid,
-                                      input bank_idx_t col_target);
+                                      input logic [NUM_BANK_IDX-1:0] pre_ok, input logic col_here);
     bank_idx_t bank;
     bank = bank_of(addr);
     return valid && (((cmd == ROW_ACT) && act_ok[bank]) ||
-                     ((cmd == ROW_PRE) && pre_ok[bank] && !(col_valid && (col_target == bank))));
+                     ((cmd == ROW_PRE) && pre_ok[bank] && !col_here));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  logic rh_col_here;
+  logic rec_col_here;
+  logic rd_col_here;
+  logic wq_col_here;
+  logic scrub_col_here;
+
+  assign rh_col_here = col_on_bank(
+      bank_of(
+          i_rh_row.addr
+      ),
+      o_rd_col_take,
+      o_rmw_col_take,
+      o_wr_col_take,
+      o_rec_col_take,
+      o_scrub_col_take,
+      rd_col_bank,
+      rmw_col_bank,
+      wr_col_bank,
+      rec_col_bank,
+      scrub_col_bank
+  );
+  assign rec_col_here = col_on_bank(
+      bank_of(
+          i_rec_row.addr
+      ),
+      o_rd_col_take,
+      o_rmw_col_take,
+      o_wr_col_take,
+      o_rec_col_take,
+      o_scrub_col_take,
+      rd_col_bank,
+      rmw_col_bank,
+      wr_col_bank,
+      rec_col_bank,
+      scrub_col_bank
+  );
+  assign rd_col_here = col_on_bank(
+      bank_of(
+          i_rd_row_cand.addr
+      ),
+      o_rd_col_take,
+      o_rmw_col_take,
+      o_wr_col_take,
+      o_rec_col_take,
+      o_scrub_col_take,
+      rd_col_bank,
+      rmw_col_bank,
+      wr_col_bank,
+      rec_col_bank,
+      scrub_col_bank
+  );
+  assign wq_col_here = col_on_bank(
+      bank_of(
+          i_wq_row_cand.addr
+      ),
+      o_rd_col_take,
+      o_rmw_col_take,
+      o_wr_col_take,
+      o_rec_col_take,
+      o_scrub_col_take,
+      rd_col_bank,
+      rmw_col_bank,
+      wr_col_bank,
+      rec_col_bank,
+      scrub_col_bank
+  );
+  assign scrub_col_here = col_on_bank(
+      bank_of(
+          i_scrub_row.addr
+      ),
+      o_rd_col_take,
+      o_rmw_col_take,
+      o_wr_col_take,
+      o_rec_col_take,
+      o_scrub_col_take,
+      rd_col_bank,
+      rmw_col_bank,
+      wr_col_bank,
+      rec_col_bank,
+      scrub_col_bank
+  );
 
   logic rh_row_ok;
   logic rec_row_ok;
@@ -480,16 +666,10 @@ module qz_sched_arb
   logic scrub_row_ok;
 
   assign rh_row_ok = i_serving && row_req_ok(
-      i_rh_row.valid, i_rh_row.cmd, i_rh_row.addr, rh_act_ok, rh_pre_ok, o_col_issue.valid, col_bank
+      i_rh_row.valid, i_rh_row.cmd, i_rh_row.addr, rh_act_ok, rh_pre_ok, rh_col_here
   );
   assign rec_row_ok = i_serving && row_req_ok(
-      i_rec_row.valid,
-      i_rec_row.cmd,
-      i_rec_row.addr,
-      rec_act_ok,
-      rec_pre_ok,
-      o_col_issue.valid,
-      col_bank
+      i_rec_row.valid, i_rec_row.cmd, i_rec_row.addr, rec_act_ok, rec_pre_ok, rec_col_here
   );
   assign rd_row_ok = i_serving && !i_drain && (!i_write_mode || i_rd_row_cand.urgent) && row_req_ok(
       i_rd_row_cand.valid,
@@ -497,8 +677,7 @@ module qz_sched_arb
       i_rd_row_cand.addr,
       low_act_ok,
       host_pre_ok,
-      o_col_issue.valid,
-      col_bank
+      rd_col_here
   );
   assign wq_row_ok = i_serving && row_req_ok(
       i_wq_row_cand.valid,
@@ -506,17 +685,10 @@ module qz_sched_arb
       i_wq_row_cand.addr,
       low_act_ok,
       host_pre_ok,
-      o_col_issue.valid,
-      col_bank
+      wq_col_here
   );
   assign scrub_row_ok = i_serving && !i_drain && row_req_ok(
-      i_scrub_row.valid,
-      i_scrub_row.cmd,
-      i_scrub_row.addr,
-      low_act_ok,
-      scrub_pre_ok,
-      o_col_issue.valid,
-      col_bank
+      i_scrub_row.valid, i_scrub_row.cmd, i_scrub_row.addr, low_act_ok, scrub_pre_ok, scrub_col_here
   );
 
   // Check refresh requests against this cycle's column command and the held banks
@@ -531,22 +703,55 @@ module qz_sched_arb
       logic col_index;
       logic rank_held;
       logic index_held;
-      col_index  = o_col_rank[r] && (o_col_issue.bank == i_ref_index[r]);
-      rank_held  = |kept_open[r*BANKS_PER_RANK+:BANKS_PER_RANK];
+      logic index_masked;
+      col_index = (o_rd_col_take && (i_rd_col_cand.addr.rank == RANK_W'(r)) &&
+                   (i_rd_col_cand.addr.bank == i_ref_index[r])) ||
+          (o_rmw_col_take && (i_rmw_col_cand.addr.rank == RANK_W'(r)) &&
+           (i_rmw_col_cand.addr.bank == i_ref_index[r])) ||
+          (o_wr_col_take && (i_wr_col_cand.addr.rank == RANK_W'(r)) &&
+           (i_wr_col_cand.addr.bank == i_ref_index[r])) ||
+          (o_rec_col_take && (i_rec_col.addr.rank == RANK_W'(r)) &&
+           (i_rec_col.addr.bank == i_ref_index[r])) ||
+          (o_scrub_col_take && (i_scrub_col.addr.rank == RANK_W'(r)) &&
+           (i_scrub_col.addr.bank == i_ref_index[r]));
+      rank_held = |kept_open[r*BANKS_PER_RANK+:BANKS_PER_RANK];
       index_held = 1'b0;
       for (int g = 0; g < NUM_BG; g++) begin
         index_held = index_held || kept_open[r*BANKS_PER_RANK+g*BANKS_PER_BG+int'(i_ref_index[r])];
       end
+      index_masked = mask_index[r][i_ref_index[r]];
       case (i_ref_cmd[r])
-        ROW_PREAB: ref_ok[r] = i_can_preab[r] && !o_col_rank[r] && (i_ref_forced[r] || !rank_held);
-        ROW_REFAB: ref_ok[r] = i_can_refab[r] && !o_col_rank[r];
+        ROW_PREAB:
+        ref_ok[r] = i_can_preab[r] && !col_rank[r] && !mask_rank[r] &&
+            (i_ref_forced[r] || !rank_held);
+        ROW_REFAB: ref_ok[r] = i_can_refab[r] && !col_rank[r] && !mask_rank[r];
         ROW_PRESB:
-        ref_ok[r] = i_can_presb[r][i_ref_index[r]] && !col_index && (i_ref_forced[r] || !index_held);
-        ROW_REFSB: ref_ok[r] = i_can_refsb[r][i_ref_index[r]] && !col_index;
+        ref_ok[r] = i_can_presb[r][i_ref_index[r]] && !col_index && !index_masked &&
+            (i_ref_forced[r] || !index_held);
+        ROW_REFSB: ref_ok[r] = i_can_refsb[r][i_ref_index[r]] && !col_index && !index_masked;
         default: ref_ok[r] = 1'b0;
       endcase
       ref_ok[r] = ref_ok[r] && i_ref_valid[r] && !i_asleep[r];
     end
+  end
+
+  // Check the registered request of power control
+  // A PDE also needs its rank still idle, because the request was formed a
+  // cycle before and work for the rank can have arrived since.
+  logic pwr_ok;
+
+  always_comb begin
+    logic free;
+    free = !mask_rank[i_pwr_rank] && !col_rank[i_pwr_rank];
+    case (i_pwr_cmd)
+      ROW_PDE:   pwr_ok = i_can_pde[i_pwr_rank] && i_rank_idle[i_pwr_rank] && free;
+      ROW_PREAB: pwr_ok = i_can_preab[i_pwr_rank] && free;
+      ROW_SRE:   pwr_ok = i_can_sre[i_pwr_rank] && free;
+      ROW_PDX:   pwr_ok = i_can_pdx[i_pwr_rank] && !mask_rank[i_pwr_rank];
+      ROW_SRX:   pwr_ok = i_can_srx[i_pwr_rank] && !mask_rank[i_pwr_rank];
+      default:   pwr_ok = 1'b0;
+    endcase
+    pwr_ok = pwr_ok && i_pwr_valid;
   end
 
   // Arbitrate the row slot
@@ -558,7 +763,7 @@ module qz_sched_arb
     row_rank = '0;
 
     // Low priority first, so the last match wins
-    if (i_pwr_valid && !i_pwr_urgent) begin
+    if (pwr_ok && !i_pwr_urgent) begin
       row_sel = ROW_SEL_POWER;
     end
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin
@@ -592,7 +797,7 @@ module qz_sched_arb
     if (rh_row_ok) begin
       row_sel = ROW_SEL_RH;
     end
-    if (i_pwr_valid && i_pwr_urgent) begin
+    if (pwr_ok && i_pwr_urgent) begin
       row_sel = ROW_SEL_POWER;
     end
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin
@@ -605,28 +810,28 @@ module qz_sched_arb
 
   // Form the row command
   always_comb begin
-    o_row_issue = '0;
+    o_row_pick = '0;
     case (row_sel)
       ROW_SEL_POWER: begin
-        o_row_issue.cmd  = i_pwr_cmd;
-        o_row_issue.rank = i_pwr_rank;
+        o_row_pick.cmd  = i_pwr_cmd;
+        o_row_pick.rank = i_pwr_rank;
       end
       ROW_SEL_REFRESH: begin
-        o_row_issue.rank = RANK_W'(row_rank);
+        o_row_pick.rank = RANK_W'(row_rank);
         for (int r = 0; r < NUM_RANKS; r++) begin
           if (row_rank == RANK_SEL_W'(r)) begin
-            o_row_issue.cmd  = i_ref_cmd[r];
-            o_row_issue.bank = i_ref_index[r];
+            o_row_pick.cmd  = i_ref_cmd[r];
+            o_row_pick.bank = i_ref_index[r];
           end
         end
       end
-      ROW_SEL_RH:    o_row_issue = row_issue_of(i_rh_row.cmd, i_rh_row.addr);
-      ROW_SEL_REC:   o_row_issue = row_issue_of(i_rec_row.cmd, i_rec_row.addr);
-      ROW_SEL_RD:    o_row_issue = row_issue_of(i_rd_row_cand.cmd, i_rd_row_cand.addr);
-      ROW_SEL_WQ:    o_row_issue = row_issue_of(i_wq_row_cand.cmd, i_wq_row_cand.addr);
-      ROW_SEL_SCRUB: o_row_issue = row_issue_of(i_scrub_row.cmd, i_scrub_row.addr);
+      ROW_SEL_RH:    o_row_pick = row_issue_of(i_rh_row.cmd, i_rh_row.addr);
+      ROW_SEL_REC:   o_row_pick = row_issue_of(i_rec_row.cmd, i_rec_row.addr);
+      ROW_SEL_RD:    o_row_pick = row_issue_of(i_rd_row_cand.cmd, i_rd_row_cand.addr);
+      ROW_SEL_WQ:    o_row_pick = row_issue_of(i_wq_row_cand.cmd, i_wq_row_cand.addr);
+      ROW_SEL_SCRUB: o_row_pick = row_issue_of(i_scrub_row.cmd, i_scrub_row.addr);
       default: begin
-        o_row_issue.cmd = ROW_NOP;
+        o_row_pick.cmd = ROW_NOP;
       end
     endcase
   end
@@ -653,13 +858,13 @@ module qz_sched_arb
   logic host_col;
   bank_idx_t row_bank;
 
-  assign row_is_rank_wide = (o_row_issue.cmd == ROW_PREAB) || (o_row_issue.cmd == ROW_REFAB) ||
-      (o_row_issue.cmd == ROW_SRE) || (o_row_issue.cmd == ROW_PDE) ||
-      (o_row_issue.cmd == ROW_SRX) || (o_row_issue.cmd == ROW_PDX);
-  assign row_is_index = (o_row_issue.cmd == ROW_PRESB) || (o_row_issue.cmd == ROW_REFSB);
-  assign row_is_act = (o_row_issue.cmd == ROW_ACT);
-  assign row_is_bank = row_is_act || (o_row_issue.cmd == ROW_PRE);
-  assign row_bank = {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank};
+  assign row_is_rank_wide = (o_row_pick.cmd == ROW_PREAB) || (o_row_pick.cmd == ROW_REFAB) ||
+      (o_row_pick.cmd == ROW_SRE) || (o_row_pick.cmd == ROW_PDE) ||
+      (o_row_pick.cmd == ROW_SRX) || (o_row_pick.cmd == ROW_PDX);
+  assign row_is_index = (o_row_pick.cmd == ROW_PRESB) || (o_row_pick.cmd == ROW_REFSB);
+  assign row_is_act = (o_row_pick.cmd == ROW_ACT);
+  assign row_is_bank = row_is_act || (o_row_pick.cmd == ROW_PRE);
+  assign row_bank = {o_row_pick.rank, o_row_pick.bg, o_row_pick.bank};
   assign host_col = o_rd_col_take || o_rmw_col_take || o_wr_col_take;
 
   // Find the row that the column command's request wants
@@ -690,26 +895,56 @@ module qz_sched_arb
         col_row
     );
 
-  // An ACT leaves its bank open on its row
+  // An ACT in row_issue_r leaves its bank open on its row
+  bank_idx_t registered_bank;
+
+  assign registered_bank = {i_row_issue_r.rank, i_row_issue_r.bg, i_row_issue_r.bank};
+
   a_act_opens_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_act |=> i_bank_state[$past(
-      row_bank
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_row_issue_r.cmd == ROW_ACT) |=> i_bank_state[$past(
+      registered_bank
   )].open && (i_bank_state[$past(
-      row_bank
+      registered_bank
   )].row == $past(
-      o_row_issue.row
+      i_row_issue_r.row
   )))
   else $error("ACT did not leave its bank open on its row");
 
+  // Nothing goes to a bank that the registered row command acts on
+  a_mask_col :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_issue.valid |-> !mask_bank[col_bank])
+  else $error("column command to bank %0d in the cycle after a row command to it", col_bank);
+
+  a_mask_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_bank |-> !mask_bank[row_bank])
+  else $error("row command to bank %0d in the cycle after a row command to it", row_bank);
+
+  a_mask_act_rank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_is_act |-> !mask_act_rank[o_row_pick.rank])
+  else $error("ACT to rank %0d in the cycle after another ACT to it", o_row_pick.rank);
+
+  a_mask_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_is_index |-> !mask_index[o_row_pick.rank][o_row_pick.bank])
+  else $error("PREsb or REFsb to a bank index that the registered command masks");
+
+  a_mask_rank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_is_rank_wide |-> !mask_rank[o_row_pick.rank])
+  else $error("rank-wide command to rank %0d that the registered command masks", o_row_pick.rank);
+
   a_col_rank_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_col_issue.valid && row_is_rank_wide |-> (o_col_issue.rank != o_row_issue.rank))
+      o_col_issue.valid && row_is_rank_wide |-> (o_col_issue.rank != o_row_pick.rank))
   else $error("column command to a rank that takes a rank-wide command");
 
   a_col_index_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_col_issue.valid && row_is_index && (o_col_issue.rank == o_row_issue.rank) |->
-      (o_col_issue.bank != o_row_issue.bank))
+      o_col_issue.valid && row_is_index && (o_col_issue.rank == o_row_pick.rank) |->
+      (o_col_issue.bank != o_row_pick.bank))
   else $error("column command to a bank index that takes PREsb or REFsb");
 
   a_col_bank_free :
@@ -733,7 +968,7 @@ module qz_sched_arb
 
   a_asleep_row :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_row_issue.cmd != ROW_NOP) && i_asleep[o_row_issue.rank] |-> o_pwr_take)
+      (o_row_pick.cmd != ROW_NOP) && i_asleep[o_row_pick.rank] |-> o_pwr_take)
   else $error("command of another requester to a rank that power control holds");
 
   a_asleep_col :
@@ -767,10 +1002,10 @@ module qz_sched_arb
     for (int b = 0; b < NUM_BANKS; b++) begin
       bank_idx_t bank;
       bank = bank_idx_t'(b);
-      closing[b] = ((o_row_issue.cmd == ROW_PRE) && (row_bank == bank)) ||
-          ((o_row_issue.cmd == ROW_PRESB) && (o_row_issue.rank == bank[BANK_IDX_W-1-:RANK_W]) &&
-           (o_row_issue.bank == bank[BANK_W-1:0])) ||
-          ((o_row_issue.cmd == ROW_PREAB) && (o_row_issue.rank == bank[BANK_IDX_W-1-:RANK_W])) ||
+      closing[b] = ((o_row_pick.cmd == ROW_PRE) && (row_bank == bank)) ||
+          ((o_row_pick.cmd == ROW_PRESB) && (o_row_pick.rank == bank[BANK_IDX_W-1-:RANK_W]) &&
+           (o_row_pick.bank == bank[BANK_W-1:0])) ||
+          ((o_row_pick.cmd == ROW_PREAB) && (o_row_pick.rank == bank[BANK_IDX_W-1-:RANK_W])) ||
           (o_col_issue.valid && o_col_issue.ap && (col_bank == bank));
     end
   end
