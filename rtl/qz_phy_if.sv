@@ -93,11 +93,6 @@ module qz_phy_if
   typedef logic [BEATS_PER_LINE-1:0][BEAT_CHECK_BITS-1:0] line_check_t;
 
   // Command ports
-  row_cmd_e                                               row_cmd_r;
-  logic        [         RANK_W-1:0]                      row_rank_r;
-  logic        [           BG_W-1:0]                      row_bg_r;
-  logic        [         BANK_W-1:0]                      row_bank_r;
-  logic        [          ROW_W-1:0]                      row_row_r;
   logic                                                   col_valid_r;
   logic                                                   col_wr_r;
   logic                                                   col_ap_r;
@@ -172,23 +167,6 @@ module qz_phy_if
   logic                                                   log_valid_r;
   log_rec_t                                               log_rec_r;
 
-  // Register the row command port
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      row_cmd_r  <= ROW_NOP;
-      row_rank_r <= '0;
-      row_bg_r   <= '0;
-      row_bank_r <= '0;
-      row_row_r  <= '0;
-    end else begin
-      row_cmd_r  <= i_row_issue.cmd;
-      row_rank_r <= i_row_issue.rank;
-      row_bg_r   <= i_row_issue.bg;
-      row_bank_r <= i_row_issue.bank;
-      row_row_r  <= i_row_issue.row;
-    end
-  end
-
   // Register the column command port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -210,12 +188,15 @@ module qz_phy_if
     end
   end
 
-  assign o_phy_row_valid = row_cmd_r != ROW_NOP;
-  assign o_phy_row_cmd = row_cmd_r;
-  assign o_phy_row_rank = row_rank_r;
-  assign o_phy_row_bg = row_bg_r;
-  assign o_phy_row_bank = row_bank_r;
-  assign o_phy_row_row = row_row_r;
+  // Drive the row command port from the scheduler's row_issue_r
+  // The row command is registered at the scheduler's output, a cycle after
+  // its pick, so it reaches the PHY beside the column command of that pick.
+  assign o_phy_row_valid = i_row_issue.cmd != ROW_NOP;
+  assign o_phy_row_cmd = i_row_issue.cmd;
+  assign o_phy_row_rank = i_row_issue.rank;
+  assign o_phy_row_bg = i_row_issue.bg;
+  assign o_phy_row_bank = i_row_issue.bank;
+  assign o_phy_row_row = i_row_issue.row;
   assign o_phy_col_valid = col_valid_r;
   assign o_phy_col_wr = col_wr_r;
   assign o_phy_col_ap = col_ap_r;
@@ -356,7 +337,9 @@ module qz_phy_if
       .o_beats (o_phy_wrdata)
   );
 
-  // Track open rows
+  // Track open rows from row_issue_r
+  // A column command reaches a bank two cycles after its ACT's pick at the
+  // earliest, when the table already holds the row.
   assign act_slot = ROW_TABLE_W'({i_row_issue.rank, i_row_issue.bg, i_row_issue.bank});
   assign rd_slot  = ROW_TABLE_W'({i_col_issue.rank, i_col_issue.bg, i_col_issue.bank});
 
@@ -646,7 +629,7 @@ module qz_phy_if
   a_row_col_banks_differ :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_row_issue.cmd == ROW_ACT && i_col_issue.valid |-> act_slot != rd_slot)
-  else $error("row and column command to one bank in one cycle");
+  else $error("column command to the bank of the ACT in row_issue_r");
 
   a_rank_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
