@@ -6,4 +6,6 @@ rtl/qz_power.sv
 rtl/qz_sched_arb.sv
 rtl/qz_sched.sv
 dv/unit/sched/tb_sched.sv
--f dv/formal/qz_checkers_sched.f
+dv/formal/qz_sched_check.sv
+dv/formal/qz_refresh_check.sv
+dv/unit/sched/tb_sched_bind.sv

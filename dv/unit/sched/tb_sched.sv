@@ -69,6 +69,8 @@ module tb_sched;
   row_issue_t row_bcast;
   logic rd_credit_ok;
   row_issue_t row_issue;
+  row_issue_t row_issue_port;
+  row_issue_t row_pick_prev;
   col_issue_t col_issue;
   aux_row_t rh_row;
   logic rh_row_take;
@@ -134,7 +136,7 @@ module tb_sched;
       .o_row_bcast_valid(row_bcast_valid),
       .o_row_bcast      (row_bcast),
       .i_rd_credit_ok   (rd_credit_ok),
-      .o_row_issue      (row_issue),
+      .o_row_issue      (row_issue_port),
       .o_col_issue      (col_issue),
       .i_rh_row         (rh_row),
       .o_rh_row_take    (rh_row_take),
@@ -158,6 +160,20 @@ module tb_sched;
       .o_power_state    (power_state),
       .o_sr_done        (sr_done)
   );
+
+  // Check the picks of each cycle
+  // The row command reaches row_issue_r, and so the PHY, a cycle after its
+  // pick, beside the column command of the same pick, so the timing checks
+  // below follow the picks and the port is checked against the pick before.
+  assign row_issue = u_dut.row_pick;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      row_pick_prev <= '0;
+    end else begin
+      row_pick_prev <= row_issue;
+    end
+  end
 
   // Random numbers, the same in every simulator
   int unsigned rng_state;
@@ -378,6 +394,11 @@ module tb_sched;
   chk_bank_t cb[NUM_BANK_IDX];
   chk_rank_t cr[NUM_RANKS];
 
+  // Rank states of the cycle before, which power control reports
+  bit prev_started;
+  bit prev_in_sr[NUM_RANKS];
+  bit prev_in_pd[NUM_RANKS];
+
   // Minimum distance in DRAM clocks that a register value guarantees
   function automatic longint min_clocks(input int value, input bit earlier_col,
                                         input bit later_col);
@@ -436,7 +457,10 @@ module tb_sched;
       cr[r].spec_idle_run = 0;
       cr[r].pd_ready_run = 0;
       cr[r].pd_wake_run = 0;
+      prev_in_sr[r] = cr[r].in_sr;
+      prev_in_pd[r] = 1'b0;
     end
+    prev_started = 1'b0;
   endtask
 
   // Every command needs a rank out of self-refresh and power-down and past its exit time
@@ -897,8 +921,12 @@ module tb_sched;
         !rh_row_take && !rec_row_take && !scrub_row_take) begin
       fail("ACT or PRE without a take");
     end
-    if (row_bcast_valid != (row_issue.cmd != ROW_NOP) || (row_bcast_valid && row_bcast != row_issue)) begin
-      fail("row broadcast differs from the row command");
+    if (row_bcast_valid != (row_issue_port.cmd != ROW_NOP) ||
+        (row_bcast_valid && row_bcast != row_issue_port)) begin
+      fail("row broadcast differs from the row issue port");
+    end
+    if (row_issue_port != row_pick_prev) begin
+      fail("row issue port differs from the row command picked in the cycle before");
     end
   endtask
 
@@ -1459,14 +1487,16 @@ module tb_sched;
   int sr_bound;
 
   // Power state, self-refresh report and the liveness of power-down and ADR
+  // Power control takes a pick from row_issue_r, so its state follows the
+  // checker's rank states of the cycle before.
   task automatic check_power();
     bit all_sr;
     bit started;
     all_sr = 1'b1;
     if (wq_occupancy != '0) cmd_seen = 1'b1;
-    started = cmd_seen || running || first_run_cycle >= 0;
+    started = prev_started || running || first_run_cycle >= 0 || (wq_occupancy != '0);
     for (int r = 0; r < NUM_RANKS; r++) begin
-      all_sr &= cr[r].in_sr && (cycle - cr[r].sre_cycle >= longint'(timing.cksre));
+      all_sr &= prev_in_sr[r] && (cycle - cr[r].sre_cycle >= longint'(timing.cksre));
     end
     if (sr_done !== (!started || all_sr)) begin
       fail($sformatf("self-refresh done is %0b, wanted %0b", sr_done, !started || all_sr));
@@ -1475,8 +1505,8 @@ module tb_sched;
       for (int r = 0; r < MAX_RANKS; r++) begin
         bit pd;
         bit sr;
-        pd = (r < NUM_RANKS) && cr[r].in_pd;
-        sr = (r < NUM_RANKS) && cr[r].in_sr;
+        pd = (r < NUM_RANKS) && prev_in_pd[r];
+        sr = (r < NUM_RANKS) && prev_in_sr[r];
         if (power_state.power_down[r] !== pd || power_state.self_refresh[r] !== sr) begin
           fail($sformatf(
                "rank %0d power state %0b%0b, wanted %0b%0b",
@@ -1488,6 +1518,11 @@ module tb_sched;
                ));
         end
       end
+    end
+    prev_started = cmd_seen || running || first_run_cycle >= 0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      prev_in_sr[r] = cr[r].in_sr;
+      prev_in_pd[r] = cr[r].in_pd;
     end
   endtask
 
