@@ -293,20 +293,47 @@ module qz_sched_arb
     end
   end
 
-  // Form the column command
-  // Auto-precharge needs no other hit on the row, a bank that nobody holds and
-  // no scrub read that owns the row. The reads held by a drain do not count
-  // as hits, so the drain's writes are not kept off their banks.
-  bank_idx_t col_bank;
-  logic col_other_hit;
+  // Find the auto-precharge of each column request
+  // Each request looks up its own bank, beside its check, so the issued
+  // command only selects a finished bit. Auto-precharge needs no other hit on
+  // the row, a bank that nobody holds and no scrub read that owns the row. The
+  // reads held by a drain do not count as hits, so the drain's writes are not
+  // kept off their banks.
   logic [NUM_BANK_IDX-1:0] rq_hit_live;
-  logic scrub_owns_col;
+  logic [NUM_BANK_IDX-1:0] scrub_owned;
+  logic [NUM_BANK_IDX-1:0] ap_kept;
+  logic rd_ap;
+  logic rmw_ap;
+  logic wr_ap;
+  logic rec_ap;
+  logic scrub_ap;
 
   assign rq_hit_live = i_drain ? '0 : i_rq_hit_any;
 
   always_comb begin
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      scrub_owned[b] = own_valid_r[b] && (own_src_r[b] == OWN_SCRUB);
+    end
+  end
+
+  assign ap_kept = held | scrub_owned;
+  assign rd_ap = !i_rq_hit_multi[rd_col_bank] && !i_wq_hit_any[rd_col_bank] &&
+      !ap_kept[rd_col_bank] && i_ap_rd_ok[rd_col_bank];
+  assign rmw_ap = !i_wq_hit_multi[rmw_col_bank] && !rq_hit_live[rmw_col_bank] &&
+      !ap_kept[rmw_col_bank] && i_ap_rd_ok[rmw_col_bank];
+  assign wr_ap = !i_wq_hit_multi[wr_col_bank] && !rq_hit_live[wr_col_bank] &&
+      !ap_kept[wr_col_bank] && i_ap_wr_ok[wr_col_bank];
+  assign rec_ap = !rq_hit_live[rec_col_bank] && !i_wq_hit_any[rec_col_bank] &&
+      !ap_kept[rec_col_bank] &&
+      ((i_rec_col.cmd == COL_WR) ? i_ap_wr_ok[rec_col_bank] : i_ap_rd_ok[rec_col_bank]);
+  assign scrub_ap = !rq_hit_live[scrub_col_bank] && !i_wq_hit_any[scrub_col_bank] &&
+      !held[scrub_col_bank] && i_ap_rd_ok[scrub_col_bank];
+
+  // Form the column command
+  bank_idx_t col_bank;
+
+  always_comb begin
     col_bank = rd_col_bank;
-    col_other_hit = i_rq_hit_multi[rd_col_bank] || i_wq_hit_any[rd_col_bank];
     o_col_issue = '0;
     o_col_issue.cmd = COL_RD;
     o_col_issue.src = SRC_HOST;
@@ -315,30 +342,30 @@ module qz_sched_arb
     o_col_issue.bank = i_rd_col_cand.addr.bank;
     o_col_issue.col = i_rd_col_cand.addr.col;
     o_col_issue.idx = i_rd_col_cand.idx;
+    o_col_issue.ap = rd_ap;
     case (col_sel)
       COL_SEL_RMW: begin
         col_bank = rmw_col_bank;
-        col_other_hit = i_wq_hit_multi[rmw_col_bank] || rq_hit_live[rmw_col_bank];
         o_col_issue.src = SRC_RMW;
         o_col_issue.rank = i_rmw_col_cand.addr.rank;
         o_col_issue.bg = i_rmw_col_cand.addr.bg;
         o_col_issue.bank = i_rmw_col_cand.addr.bank;
         o_col_issue.col = i_rmw_col_cand.addr.col;
         o_col_issue.idx = i_rmw_col_cand.idx;
+        o_col_issue.ap = rmw_ap;
       end
       COL_SEL_WR: begin
         col_bank = wr_col_bank;
-        col_other_hit = i_wq_hit_multi[wr_col_bank] || rq_hit_live[wr_col_bank];
         o_col_issue.cmd = COL_WR;
         o_col_issue.rank = i_wr_col_cand.addr.rank;
         o_col_issue.bg = i_wr_col_cand.addr.bg;
         o_col_issue.bank = i_wr_col_cand.addr.bank;
         o_col_issue.col = i_wr_col_cand.addr.col;
         o_col_issue.idx = i_wr_col_cand.idx;
+        o_col_issue.ap = wr_ap;
       end
       COL_SEL_REC: begin
         col_bank = rec_col_bank;
-        col_other_hit = rq_hit_live[rec_col_bank] || i_wq_hit_any[rec_col_bank];
         o_col_issue.cmd = i_rec_col.cmd;
         o_col_issue.raw = i_rec_col.raw;
         o_col_issue.src = SRC_RECOVERY;
@@ -347,25 +374,22 @@ module qz_sched_arb
         o_col_issue.bank = i_rec_col.addr.bank;
         o_col_issue.col = i_rec_col.addr.col;
         o_col_issue.idx = '0;
+        o_col_issue.ap = rec_ap;
       end
       COL_SEL_SCRUB: begin
         col_bank = scrub_col_bank;
-        col_other_hit = rq_hit_live[scrub_col_bank] || i_wq_hit_any[scrub_col_bank];
         o_col_issue.src = SRC_SCRUB;
         o_col_issue.rank = i_scrub_col.addr.rank;
         o_col_issue.bg = i_scrub_col.addr.bg;
         o_col_issue.bank = i_scrub_col.addr.bank;
         o_col_issue.col = i_scrub_col.addr.col;
         o_col_issue.idx = '0;
+        o_col_issue.ap = scrub_ap;
       end
       default: begin
       end
     endcase
     o_col_issue.valid = (col_sel != COL_SEL_NONE);
-    scrub_owns_col = own_valid_r[col_bank] && (own_src_r[col_bank] == OWN_SCRUB) &&
-        (col_sel != COL_SEL_SCRUB);
-    o_col_issue.ap = !col_other_hit && !held[col_bank] && !scrub_owns_col &&
-        ((o_col_issue.cmd == COL_WR) ? i_ap_wr_ok[col_bank] : i_ap_rd_ok[col_bank]);
   end
 
   assign o_rd_col_take = (col_sel == COL_SEL_RD);
