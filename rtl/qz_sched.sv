@@ -692,6 +692,22 @@ module qz_sched
   assign o_row_bcast = row_issue_r;
 
 `ifndef SYNTHESIS
+  // Keep the column command as the PHY sees it
+  // Both commands reach the PHY ports a cycle after their pick, so a checker
+  // that watches the PHY's order takes row_issue_r beside this register. Only
+  // its bank fields are read in this unit.
+  /* verilator lint_off UNUSEDSIGNAL */
+  col_issue_t col_issue_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      col_issue_r <= '0;
+    end else begin
+      col_issue_r <= o_col_issue;
+    end
+  end
+
 `ifndef FORMAL
   // Bound a forced refresh step by the longest wait its banks can impose
   // The sum settles in two register steps, as the hardware limits do.
@@ -741,22 +757,6 @@ module qz_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (o_row_bcast == o_row_issue) && (o_row_bcast_valid == (o_row_issue.cmd != ROW_NOP)))
   else $error("row broadcast differs from the row issue");
-
-  // Keep the column command as the PHY sees it, beside the row command
-  // Both reach the PHY ports a cycle after their pick, so a checker that
-  // watches the PHY's order takes row_issue_r with this register.
-  // Only the bank fields are compared here
-  /* verilator lint_off UNUSEDSIGNAL */
-  col_issue_t col_issue_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      col_issue_r <= '0;
-    end else begin
-      col_issue_r <= o_col_issue;
-    end
-  end
 
   a_phy_row_col_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
