@@ -10,7 +10,7 @@ module tb_sched;
 
   localparam int NUM_RANKS = 2;
   localparam int SLOTS = 16;
-  localparam int NUM_TESTS = 26;
+  localparam int NUM_TESTS = 29;
   localparam longint NEVER = -64'sd1000000000;
   localparam int DRAIN_LIMIT = 400000;
   localparam longint WATCHDOG_CYCLES = 64'd20000000;
@@ -237,6 +237,7 @@ module tb_sched;
     int drain_bound;
     int caps;
     bit rank0_only;
+    bit row_floor;
   } test_t;
 
   test_t test;
@@ -1389,6 +1390,131 @@ module tb_sched;
     return 1'b0;
   endfunction
 
+  // Bank counters of the DUT, for the exact placement of row-started waits
+  logic [NUM_RANKS*BANKS_PER_RANK-1:0] dut_col_idle;
+
+  for (genvar b = 0; b < NUM_RANKS * BANKS_PER_RANK; b++) begin : g_probe
+    assign dut_col_idle[b] = u_dut.u_bank_timing.g_bank[b].col_idle;
+  end
+
+  // Pick cycles of the commands that load the bank counters
+  longint act_pick[NUM_BANK_IDX];
+  longint pre_pick[NUM_BANK_IDX];
+  longint refsb_pick[NUM_BANK_IDX];
+  longint rd_pick[NUM_BANK_IDX];
+  longint wr_pick[NUM_BANK_IDX];
+  longint ap_pick[NUM_BANK_IDX];
+  int mask_checks;
+  int counter_checks;
+
+  task automatic reset_picks();
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      act_pick[b] = NEVER;
+      pre_pick[b] = NEVER;
+      refsb_pick[b] = NEVER;
+      rd_pick[b] = NEVER;
+      wr_pick[b] = NEVER;
+      ap_pick[b] = NEVER;
+    end
+    mask_checks = 0;
+    counter_checks = 0;
+  endtask
+
+  // Whether a row command acts on a bank
+  function automatic bit acts_on(input row_issue_t ri, input int b);
+    if (ri.cmd == ROW_NOP || int'(ri.rank) != b / BANKS_PER_RANK) return 1'b0;
+    case (ri.cmd)
+      ROW_ACT, ROW_PRE: return int'(ri.bg) == (b / BANKS_PER_BG) % NUM_BG &&
+          int'(ri.bank) == b % BANKS_PER_BG;
+      ROW_PRESB, ROW_REFSB: return int'(ri.bank) == b % BANKS_PER_BG;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // Nothing is picked for a bank in the cycle after a row command to it, and
+  // no ACT in the cycle after an ACT of its rank
+  task automatic check_mask();
+    row_issue_t held;
+    held = row_issue_port;
+    if (held.cmd == ROW_NOP) return;
+    if (col_issue.valid && acts_on(held, bank_index(
+            int'(col_issue.rank), int'(col_issue.bg), int'(col_issue.bank)
+        ))) begin
+      fail($sformatf("column command a cycle after %s to its bank", held.cmd.name()));
+    end
+    if (row_issue.cmd != ROW_NOP) begin
+      mask_checks++;
+      for (int b = 0; b < NUM_RANKS * BANKS_PER_RANK; b++) begin
+        if (acts_on(row_issue, b) && acts_on(held, b)) begin
+          fail($sformatf("%s to bank %0d a cycle after %s to it", row_issue.cmd.name(), b,
+                         held.cmd.name()));
+          break;
+        end
+      end
+      if (row_issue.cmd == ROW_ACT && held.cmd == ROW_ACT && row_issue.rank == held.rank) begin
+        fail($sformatf("ACT to rank %0d a cycle after another ACT to it", row_issue.rank));
+      end
+    end
+  endtask
+
+  // The waits that a row command starts end exactly the programmed number
+  // of cycles after its pick, or two cycles for values below two once the
+  // mask is counted. The bank counters are compared with that placement.
+  task automatic check_counters();
+    for (int b = 0; b < NUM_RANKS * BANKS_PER_RANK; b++) begin
+      bit want_col;
+      bit want_act;
+      bit want_pre;
+      longint ap_window;
+      want_col = cycle - act_pick[b] >= longint'(timing.rcd);
+      if (dut_col_idle[b] !== want_col) begin
+        fail($sformatf("tRCD count of bank %0d is %0b %0d cycles after its ACT, wanted %0b",
+                       b, dut_col_idle[b], cycle - act_pick[b], want_col));
+      end
+      ap_window = longint'(timing.ras) + longint'(timing.rtp) + longint'(timing.wr) +
+          longint'(timing.rp) + 2;
+      if (cycle - ap_pick[b] > ap_window) begin
+        counter_checks++;
+        want_act = cycle - act_pick[b] >= longint'(timing.rc) &&
+            cycle - pre_pick[b] >= longint'(timing.rp) &&
+            cycle - refsb_pick[b] >= longint'(timing.rfcsb);
+        want_pre = cycle - act_pick[b] >= longint'(timing.ras) &&
+            cycle - rd_pick[b] >= longint'(timing.rtp) && cycle - wr_pick[b] >= longint'(timing.wr);
+        if (u_dut.u_bank_timing.act_idle[b] !== want_act) begin
+          fail($sformatf("ACT wait of bank %0d is idle %0b, wanted %0b (ACT %0d, PRE %0d, REFsb %0d cycles ago)",
+                         b, u_dut.u_bank_timing.act_idle[b], want_act, cycle - act_pick[b],
+                         cycle - pre_pick[b], cycle - refsb_pick[b]));
+        end
+        if (u_dut.u_bank_timing.pre_idle[b] !== want_pre) begin
+          fail($sformatf("PRE wait of bank %0d is idle %0b, wanted %0b (ACT %0d, RD %0d, WR %0d cycles ago)",
+                         b, u_dut.u_bank_timing.pre_idle[b], want_pre, cycle - act_pick[b],
+                         cycle - rd_pick[b], cycle - wr_pick[b]));
+        end
+      end
+    end
+  endtask
+
+  // Note this cycle's picks, before the checker applies them
+  task automatic note_picks();
+    for (int b = 0; b < NUM_RANKS * BANKS_PER_RANK; b++) begin
+      if (acts_on(row_issue, b)) begin
+        case (row_issue.cmd)
+          ROW_ACT: act_pick[b] = cycle;
+          ROW_PRE, ROW_PRESB, ROW_PREAB: if (cb[b].open) pre_pick[b] = cycle;
+          ROW_REFSB: refsb_pick[b] = cycle;
+          default: ;
+        endcase
+      end
+    end
+    if (col_issue.valid) begin
+      int b;
+      b = bank_index(int'(col_issue.rank), int'(col_issue.bg), int'(col_issue.bank));
+      if (col_issue.cmd == COL_RD) rd_pick[b] = cycle;
+      else wr_pick[b] = cycle;
+      if (col_issue.ap) ap_pick[b] = cycle;
+    end
+  endtask
+
   task automatic check_requesters();
     int b;
     int r;
@@ -1671,6 +1797,9 @@ module tb_sched;
       end
 
       check_requesters();
+      check_mask();
+      check_counters();
+      note_picks();
       if (row_issue.cmd != ROW_NOP) check_row(row_issue, cycle);
       if (col_issue.valid) check_col(col_issue, row_issue, cycle, col_row, col_other_hit());
       check_debt(row_issue);
@@ -1778,6 +1907,24 @@ module tb_sched;
     if (test.rcd_over_ras && test.caps == 1) begin
       reference_timing();
       timing.rcd = 8'd12;
+    end
+    // Every wait that starts at a row command at 0, 1 or 2, the rest at the reference
+    if (test.row_floor) begin
+      reference_timing();
+      timing.rcd     = TIMING_W'(rand_range(0, 2));
+      timing.rp      = TIMING_W'(rand_range(0, 2));
+      timing.ras     = TIMING_W'(rand_range(0, 2));
+      timing.rc      = TIMING_W'(rand_range(0, 2));
+      timing.rrd_s   = TIMING_W'(rand_range(0, 2));
+      timing.rrd_l   = TIMING_W'(rand_range(0, 2));
+      timing.faw     = TIMING_W'(rand_range(0, 2));
+      timing.rfc     = TIMING_W'(rand_range(0, 2));
+      timing.rfcsb   = TIMING_W'(rand_range(0, 2));
+      timing.refsbrd = TIMING_W'(rand_range(0, 2));
+      timing.xp      = TIMING_W'(rand_range(0, 2));
+      timing.xs      = TIMING_W'(rand_range(0, 2));
+      timing.cksre   = TIMING_W'(rand_range(0, 2));
+      timing.cpded   = TIMING_W'(rand_range(0, 2));
     end
     if (test.act_spacing) begin
       timing.rrd_s = TIMING_W'(rand_range(0, 1));
@@ -1901,6 +2048,7 @@ module tb_sched;
     awake_ranks = '0;
     if (test.resume && aux_chance(50)) awake_ranks[aux_range(0, NUM_RANKS-1)] = 1'b1;
     chk_reset(test.resume);
+    reset_picks();
     cmd_seen = 1'b0;
     rd_col_nxt = '0;
     rd_row_nxt = '0;
@@ -2054,6 +2202,8 @@ module tb_sched;
     end
     $display("  %0d requester jobs, %0d pull-in REFs (%0d in the first %0d cycles), %0d PDEs",
              jobs_done, pullins, pullins_early, PULLIN_WATCH, power_downs);
+    $display("  %0d row picks checked against the mask, %0d bank counter checks", mask_checks,
+             counter_checks);
     active = 1'b0;
     if (errors == 0) begin
       passed++;
@@ -2096,6 +2246,7 @@ module tb_sched;
     t.drain_bound = 0;
     t.caps = 0;
     t.rank0_only = 1'b0;
+    t.row_floor = 1'b0;
     return t;
   endfunction
 
@@ -2228,6 +2379,27 @@ module tb_sched;
     tests[25].rank0_only = 1'b1;
     tests[25].pd_idle = 16;
     tests[25].gaps = 1'b1;
+
+    // Row-started waits of 0, 1 and 2, with refresh, the requesters, power-down
+    // and an ADR, where the mask alone keeps a bank's commands two cycles apart
+    tests[26] = make_test("row_floor_allbank", 32'h0f10_0001, 0, 1'b0, 1'b0, 1'b0, 60, 50, 20,
+                          30000);
+    tests[26].row_floor = 1'b1;
+    tests[26].aux_rate = 20;
+    tests[26].gaps = 1'b1;
+    tests[26].pd_idle = 3;
+    tests[26].drains = 1;
+    tests[27] = make_test("row_floor_samebank", 32'h0f10_0002, 0, 1'b1, 1'b1, 1'b0, 60, 50, 30,
+                          30000);
+    tests[27].row_floor = 1'b1;
+    tests[27].aux_rate = 20;
+    tests[27].drains = 1;
+    tests[27].end_drain = 1'b1;
+    tests[28] = make_test("row_floor_one_bank", 32'h0f10_0003, 0, 1'b0, 1'b0, 1'b0, 70, 60, 30,
+                          20000);
+    tests[28].row_floor = 1'b1;
+    tests[28].one_bank = 1'b1;
+    tests[28].aux_rate = 10;
     // Run one test alone when +test=NAME is given
     if (!$value$plusargs("test=%s", only_test)) only_test = "";
     for (int k = 0; k < NUM_TESTS; k++) begin
