@@ -247,10 +247,21 @@ and shows it from ``t + 2``:
 * the open-row table of ``qz_phy_if``;
 * the tracker's activation counts.
 
-A timing counter that starts on a row command loads one less than the
-programmed value, saturating at 0, so that the later command may be picked
-``T`` cycles after the row command's pick, as before. The timing counters of
-column commands still start in the cycle of the column pick.
+The timing counters apply the command in ``row_issue_r`` to their registered
+counts in cycle ``t + 1``, as they apply the registered column command of the
+cycle before, so the eligibility of ``t + 1`` already counts its waits. The
+open flag and row of the bank table change from ``t + 2``. A timing counter
+that starts on a row command loads one less than the programmed value,
+saturating at 0, so that the later command may be picked ``T`` cycles after
+the row command's pick, as before. The timing counters of column commands
+still start in the cycle of the column pick.
+
+The refresh machines and power control follow their take from
+``row_issue_r`` as well. Their requests are registers, loaded from the state
+and the bank table of the cycle before, so a request is dropped in the cycle
+of its take and in the next one, in which neither yet shows the command. A
+refresh step or a power command therefore follows the previous one of its
+requester by at least three cycles.
 
 In cycle ``t + 1`` the tables do not yet hold the command in ``row_issue_r``,
 so the scheduler's issue check masks, in that cycle only:
@@ -274,9 +285,9 @@ when ``T_RCD`` is 2 or less: its column command is picked at
 timing set the read latency of an idle controller does not change.
 
 Look-ahead vectors (``can_*``) and ``bank_state`` come from the table
-registers and do not include the command in ``row_issue_r``. A candidate
-formed from them is checked again in its issue cycle, when the tables hold
-the command. A queue drops its registered column candidate when
+registers. The vectors count the waits of the command in ``row_issue_r`` but,
+like ``bank_state``, not its change of the open row. A candidate formed from
+them is checked again in its issue cycle, when the tables hold the command. A queue drops its registered column candidate when
 ``row_bcast`` closes or opens the candidate's bank, and forms it again from
 the updated row-hit bits. ``row_bcast`` reaches the queues at least one
 cycle before any ACT that could open the bank on another row, so a kept
@@ -296,7 +307,25 @@ blocked in the cycle of its pick is refused by the check and formed again.
 When a row candidate and a column candidate that both pass their checks name
 the same bank, the column command issues and the row command waits. The row
 slot takes this from the checks of the column candidates, not from the
-column slot's priority mux.
+column slot's priority mux. The take of each column candidate follows from
+the check bits and the fixed priority alone, and each row request compares
+its bank with the bank of every column candidate beside the checks, so only
+the takes reach the row slot late. A refresh or power command that needs its
+rank or bank index free of column commands is checked the same way. The
+auto-precharge bit of each column candidate is also formed from its own bank,
+and the column command selects the finished bit.
+
+The registered request of power control is checked again at the pick
+against the eligibility vectors and the mask of its cycle, and PDE, PREab
+and SRE also against the column commands of the rank. A PDE is picked only
+while its rank is still idle, because work for the rank can have arrived
+since the request was formed.
+
+No input of ``qz_sched`` reaches ``o_row_issue`` or ``o_row_bcast`` in one
+cycle. The paths from an input to an output that remain are the takes and
+the column command, which belong to the pick cycle, the look-ahead hold-back
+of ``can_act``, ``can_rd`` and ``can_wr``, and ``o_running`` and
+``o_sr_done``, which follow the enable and the write queue's occupancy.
 
 Derived timing values
 ~~~~~~~~~~~~~~~~~~~~~
@@ -308,7 +337,31 @@ limit ``T_RCD + T_MAX + 8``, the bound of a forced refresh's wait, the sums
 of the auto-precharge waits (``T_RTP + T_RP``, ``T_WR + T_RP``), the
 one-less load values of the counters and the turnaround comparisons. No
 path runs from a timing register through an adder into a command decision
-in one cycle. A settle chain is at most two registers long. The timing
+in one cycle. A settle chain is at most two registers long.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - First register
+     - Second register
+   * - ``qz_sched``
+     - Longest timing of each of five groups, ``T_RCD``
+     - ``T_MAX + 8`` (quiet limit), ``T_RCD + T_MAX + 8`` (ownership limit)
+   * - ``qz_sched``
+     - Turnaround flags (a ``T_CCD_*``, ``T_WTR_*``, ``T_RTW`` or
+       ``T_RTRS`` above 1) of the look-ahead hold-back
+     -
+   * - ``qz_bank_timing``
+     - Every timing less one, ``T_RTP + T_RP - 1``, ``T_WR + T_RP - 1`` and
+       the flags of the bank loads and auto-precharge waits
+     -
+   * - ``qz_rank_timing``
+     -
+     - Flags of every rank timing less one above 0 and above 1
+
+The bound of a forced refresh's wait, which only the simulation checks use,
+is summed in two register steps as well. The timing
 registers are locked while ``CTRL.ENABLE`` is 1, and an APB access takes two
 cycles, so every derived value has settled before the access that sets
 ``CTRL.ENABLE`` ends. Configuration inputs of ``qz_subch`` that come from
@@ -399,7 +452,8 @@ the host in priority go on.
 ``qz_sched_arb`` keeps the owner of every bank's open row (see Row ownership
 in the interface specification) in registers per bank: the requester (read
 queue, write queue or scrubber), the entry index of the queue's candidate and
-an age count. The take of an ACT of one of these requesters sets them. They
+an age count. The ACT of one of these requesters sets them from
+``row_issue_r``, with the requester and entry index registered at its take. They
 clear in the cycle after the owner's column take (the same requester and
 index, to the same bank), after the bank state shows the bank closed, after
 ``drain`` rises for a read or scrub owner, and when the age reaches
