@@ -264,6 +264,25 @@ module qz_power
     else $error("self-refresh entry of rank %0d before any command", r);
   end
 
+  // Every command taken but PREab leaves its rank in the state it names
+  pwr_state_e take_state;
+
+  always_comb begin
+    case (take_cmd_r)
+      ROW_PDE: take_state = PWR_DOWN;
+      ROW_SRE: take_state = PWR_SR;
+      default: take_state = PWR_AWAKE;
+    endcase
+  end
+
+  a_take_steps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r |=> (state_r[$past(
+      take_rank_r
+  )] == $past(
+      take_state
+  )))
+  else $error("power command %s did not step its rank", $past(take_cmd_r.name()));
+
   a_take_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_req_valid)
   else $error("power command taken without a request");

@@ -760,8 +760,8 @@ module qz_sched_arb
   end
 
   // Check the registered request of power control
-  // A PDE also needs its rank still idle, because the request was formed a
-  // cycle before and work for the rank can have arrived since.
+  // The request was formed a cycle before, so a PDE also needs its rank
+  // still idle, and the self-refresh commands need the drain as it was then.
   logic pwr_ok;
 
   always_comb begin
@@ -769,10 +769,10 @@ module qz_sched_arb
     free = !mask_rank[i_pwr_rank] && !col_rank[i_pwr_rank];
     case (i_pwr_cmd)
       ROW_PDE:   pwr_ok = i_can_pde[i_pwr_rank] && i_rank_idle[i_pwr_rank] && free;
-      ROW_PREAB: pwr_ok = i_can_preab[i_pwr_rank] && free;
-      ROW_SRE:   pwr_ok = i_can_sre[i_pwr_rank] && free;
+      ROW_PREAB: pwr_ok = i_can_preab[i_pwr_rank] && free && i_drain;
+      ROW_SRE:   pwr_ok = i_can_sre[i_pwr_rank] && free && i_drain;
       ROW_PDX:   pwr_ok = i_can_pdx[i_pwr_rank] && !mask_rank[i_pwr_rank];
-      ROW_SRX:   pwr_ok = i_can_srx[i_pwr_rank] && !mask_rank[i_pwr_rank];
+      ROW_SRX:   pwr_ok = i_can_srx[i_pwr_rank] && !mask_rank[i_pwr_rank] && !i_drain;
       default:   pwr_ok = 1'b0;
     endcase
     pwr_ok = pwr_ok && i_pwr_valid;
