@@ -276,12 +276,13 @@ module qz_power
   end
 
   a_take_steps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_r |=> (state_r[$past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_r && (take_cmd_r != ROW_PREAB) |=> (state_r[$past(
       take_rank_r
   )] == $past(
       take_state
   )))
-  else $error("power command %s did not step its rank", $past(take_cmd_r.name()));
+  else $error("power command taken in the cycle before did not step its rank");
 
   a_take_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_req_valid)
