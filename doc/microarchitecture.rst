@@ -257,11 +257,13 @@ the row command's pick, as before. The timing counters of column commands
 still start in the cycle of the column pick.
 
 The refresh machines and power control follow their take from
-``row_issue_r`` as well. Their requests are registers, loaded from the state
-and the bank table of the cycle before, so a request is dropped in the cycle
-of its take and in the next one, in which neither yet shows the command. A
-refresh step or a power command therefore follows the previous one of its
-requester by at least three cycles.
+``row_issue_r`` as well. Their requests are registers, loaded from the next
+state and the bank table of the cycle before, and dropped in the cycle of
+their take. A refresh machine asks for its REF after its precharge without
+the bank table, because its banks stay reserved and closed, so its steps are
+at least two cycles apart. A power request is also dropped in the cycle
+after its take, in which the bank table does not yet show the command, so
+its commands are at least three cycles apart.
 
 In cycle ``t + 1`` the tables do not yet hold the command in ``row_issue_r``,
 so the scheduler's issue check masks, in that cycle only:

@@ -136,8 +136,8 @@ module qz_refresh
 
   // Form the request from the next state, and register it
   // Force at the postponement limit, but never with nothing owed. The request
-  // is dropped in the cycle of its take and in the next one, in which the bank
-  // table does not yet show the command.
+  // is dropped in the cycle of its take, in which the machine has not yet
+  // stepped.
   logic owed_nxt;
   logic held_off_nxt;
   logic forced_nxt;
@@ -155,11 +155,14 @@ module qz_refresh
       (!held_off_nxt && (started_nxt || (debt_nxt > pullin_floor)));
   assign reserve_nxt = forced_nxt || (started_nxt && (owed_nxt || !held_off_nxt));
 
+  // Follow a precharge with its REF without the bank table, which shows the
+  // precharge only a cycle after the take has stepped the machine. The banks
+  // stay reserved and closed until then.
   always_comb begin
     if (i_samebank) begin
-      cmd_nxt = i_index_open[index_nxt] ? ROW_PRESB : ROW_REFSB;
+      cmd_nxt = (i_index_open[index_nxt] && !started_nxt) ? ROW_PRESB : ROW_REFSB;
     end else begin
-      cmd_nxt = i_rank_open ? ROW_PREAB : ROW_REFAB;
+      cmd_nxt = (i_rank_open && !started_nxt) ? ROW_PREAB : ROW_REFAB;
     end
   end
 
@@ -169,7 +172,7 @@ module qz_refresh
       forced_r    <= 1'b0;
       reserve_r   <= 1'b0;
     end else begin
-      req_valid_r <= i_enable && valid_nxt && !i_take && !take_r;
+      req_valid_r <= i_enable && valid_nxt && !i_take;
       forced_r    <= i_enable && forced_nxt;
       reserve_r   <= i_enable && reserve_nxt;
     end
@@ -224,10 +227,16 @@ module qz_refresh
   assert property (@(posedge i_clk) disable iff (!i_rst_n) started_r && take_r |-> ref_taken)
   else $error("second precharge step of one refresh");
 
-  // The request follows no take for two cycles
+  // The request follows no take in the next cycle
   a_request_gap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |=> !o_req_valid ##1 !o_req_valid)
-  else $error("refresh request in the two cycles after its take");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |=> !o_req_valid)
+  else $error("refresh request in the cycle after its take");
+
+  // A precharge step is followed by the REF
+  a_ref_after_precharge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      started_r && o_req_valid |-> (o_req_cmd == ROW_REFAB) || (o_req_cmd == ROW_REFSB))
+  else $error("refresh request other than REF after its precharge");
 `endif
 `endif
 
