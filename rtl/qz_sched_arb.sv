@@ -244,10 +244,20 @@ module qz_sched_arb
   logic rec_row_open;
   logic scrub_row_open;
 
-  assign rec_row_open = i_bank_state[rec_col_bank].open &&
-      (i_bank_state[rec_col_bank].row == i_rec_col.addr.row);
-  assign scrub_row_open = i_bank_state[scrub_col_bank].open &&
-      (i_bank_state[scrub_col_bank].row == i_scrub_col.addr.row);
+  // Compare the requested row with every bank's row, then select one bit, so
+  // the row compare runs beside the bank decode instead of after it
+  logic [NUM_BANK_IDX-1:0] rec_row_match;
+  logic [NUM_BANK_IDX-1:0] scrub_row_match;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      rec_row_match[b]   = i_bank_state[b].open && (i_bank_state[b].row == i_rec_col.addr.row);
+      scrub_row_match[b] = i_bank_state[b].open && (i_bank_state[b].row == i_scrub_col.addr.row);
+    end
+  end
+
+  assign rec_row_open = rec_row_match[rec_col_bank];
+  assign scrub_row_open = scrub_row_match[scrub_col_bank];
 
   // Column commands stay off reserved banks so a forced precharge can go
   assign rd_col_ok = i_serving && !i_write_mode && !i_drain && i_rd_col_cand.valid &&
