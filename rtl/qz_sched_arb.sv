@@ -770,22 +770,28 @@ module qz_sched_arb
   end
 
   // Check the registered request of power control
-  // The request was formed a cycle before, so a PDE also needs its rank
-  // still idle, and the self-refresh commands need the drain as it was then.
+  // The request was formed a cycle before, so a PDE also needs its rank still
+  // idle, and PREab and SRE need the drain still high and SRX still low.
   logic pwr_ok;
 
   always_comb begin
-    logic free;
-    free = !mask_rank[i_pwr_rank] && !col_rank[i_pwr_rank];
-    case (i_pwr_cmd)
-      ROW_PDE:   pwr_ok = i_can_pde[i_pwr_rank] && i_rank_idle[i_pwr_rank] && free;
-      ROW_PREAB: pwr_ok = i_can_preab[i_pwr_rank] && free && i_drain;
-      ROW_SRE:   pwr_ok = i_can_sre[i_pwr_rank] && free && i_drain;
-      ROW_PDX:   pwr_ok = i_can_pdx[i_pwr_rank] && !mask_rank[i_pwr_rank];
-      ROW_SRX:   pwr_ok = i_can_srx[i_pwr_rank] && !mask_rank[i_pwr_rank] && !i_drain;
-      default:   pwr_ok = 1'b0;
-    endcase
-    pwr_ok = pwr_ok && i_pwr_valid;
+    pwr_ok = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      logic free;
+      logic cmd_ok;
+      free = !mask_rank[r] && !col_rank[r];
+      case (i_pwr_cmd)
+        ROW_PDE:   cmd_ok = i_can_pde[r] && i_rank_idle[r] && free;
+        ROW_PREAB: cmd_ok = i_can_preab[r] && free && i_drain;
+        ROW_SRE:   cmd_ok = i_can_sre[r] && free && i_drain;
+        ROW_PDX:   cmd_ok = i_can_pdx[r] && !mask_rank[r];
+        ROW_SRX:   cmd_ok = i_can_srx[r] && !mask_rank[r] && !i_drain;
+        default:   cmd_ok = 1'b0;
+      endcase
+      if (i_pwr_rank == RANK_W'(r)) begin
+        pwr_ok = cmd_ok && i_pwr_valid;
+      end
+    end
   end
 
   // Arbitrate the row slot
