@@ -74,6 +74,14 @@ module qz_subch
     input  logic [PHY_DATA_W-1:0] i_phy_rddata
 );
 
+  // Locked configuration, registered on entry
+  timing_t timing_r;
+  sched_cfg_t sched_cfg_r;
+  rh_cfg_t rh_cfg_r;
+  logic [PD_IDLE_W-1:0] pd_idle_r;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_r;
+  logic [CAPACITY_UNIT_W-1:0] capacity_mib_r;
+
   // Bank state and eligibility
   bank_state_t [NUM_BANK_IDX-1:0] bank_state;
   logic [NUM_BANK_IDX-1:0] can_act;
@@ -189,13 +197,25 @@ module qz_subch
   hard_bit_t [HARD_BITS-1:0] hard_bits;
   line_raw_t raw_line;
 
+  // Register the locked configuration once on entry. These registers change
+  // only while CTRL.ENABLE is 0 and an APB access takes two cycles, so the copy
+  // has settled before the access that sets CTRL.ENABLE ends.
+  always_ff @(posedge i_clk) begin
+    timing_r         <= i_timing;
+    sched_cfg_r      <= i_sched_cfg;
+    rh_cfg_r         <= i_rh_cfg;
+    pd_idle_r        <= i_pd_idle;
+    scrub_interval_r <= i_scrub_interval;
+    capacity_mib_r   <= i_capacity_mib;
+  end
+
   // Read queue
   qz_rq #(
       .NUM_RANKS(NUM_RANKS)
   ) u_rq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_sched_cfg      (i_sched_cfg),
+      .i_sched_cfg      (sched_cfg_r),
       .i_rd_valid       (i_rd_valid),
       .o_rd_ready       (o_rd_ready),
       .i_rd_line        (i_rd_line),
@@ -250,7 +270,7 @@ module qz_subch
   ) u_wq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_sched_cfg      (i_sched_cfg),
+      .i_sched_cfg      (sched_cfg_r),
       .i_wr_valid       (i_wr_valid),
       .o_wr_ready       (o_wr_ready),
       .i_wr_line        (i_wr_line),
@@ -309,8 +329,8 @@ module qz_subch
   ) u_sched (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_timing         (i_timing),
-      .i_cfg            (i_sched_cfg),
+      .i_timing         (timing_r),
+      .i_cfg            (sched_cfg_r),
       .i_enable         (i_enable),
       .i_start_mode     (i_start_mode),
       .i_awake_ranks    (i_awake_ranks),
@@ -362,7 +382,7 @@ module qz_subch
       .o_scrub_col_take (scrub_col_take),
       .i_drain          (i_drain),
       .i_drain_idle     (i_drain_idle),
-      .i_pd_idle        (i_pd_idle),
+      .i_pd_idle        (pd_idle_r),
       .i_phy_rank_idle  (phy_rank_idle),
       .o_power_state    (o_power_state),
       .o_sr_done        (o_sr_done),
@@ -379,7 +399,7 @@ module qz_subch
   ) u_phy_if (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_timing           (i_timing),
+      .i_timing           (timing_r),
       .i_dev_mark         (i_dev_mark),
       .i_phy_init_done    (i_phy_init_done),
       .o_init_done        (init_done),
@@ -426,9 +446,9 @@ module qz_subch
       .i_rst_n          (i_rst_n),
       .i_enable         (i_enable),
       .i_drain          (i_drain),
-      .i_scrub_interval (i_scrub_interval),
-      .i_capacity_mib   (i_capacity_mib),
-      .i_starve_cap     (i_sched_cfg.starve_cap),
+      .i_scrub_interval (scrub_interval_r),
+      .i_capacity_mib   (capacity_mib_r),
+      .i_starve_cap     (sched_cfg_r.starve_cap),
       .i_bank_state     (bank_state),
       .i_bank_has_hit   (bank_has_hit),
       .o_scrub_row      (scrub_row),
@@ -455,7 +475,7 @@ module qz_subch
   ) u_recovery (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_timing           (i_timing),
+      .i_timing           (timing_r),
       .i_dev_mark         (i_dev_mark),
       .i_drain            (i_drain),
       .i_bank_state       (bank_state),
@@ -498,7 +518,7 @@ module qz_subch
   ) u_rh (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_rh_cfg         (i_rh_cfg),
+      .i_rh_cfg         (rh_cfg_r),
       .i_row_bcast_valid(row_bcast_valid),
       .i_row_bcast      (row_bcast),
       .i_bank_state     (bank_state),
