@@ -82,7 +82,8 @@ module qz_scrub
 
   // Interval and round
   logic        [SCRUB_INTERVAL_W-1:0] count_r;
-  logic        [SCRUB_INTERVAL_W-1:0] last_count;
+  logic        [SCRUB_INTERVAL_W-1:0] last_count_r;
+  logic                               interval_off_r;
   logic        [     ROW_LIMIT_W-1:0] row_limit_r;
   logic                               stopped;
   logic                               round_idle;
@@ -151,9 +152,19 @@ module qz_scrub
     end
   end
 
+  // Settle the interval's last count and its off flag
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_count_r   <= '0;
+      interval_off_r <= 1'b1;
+    end else begin
+      last_count_r   <= i_scrub_interval - 1'b1;
+      interval_off_r <= i_scrub_interval == '0;
+    end
+  end
+
   // Count the interval; a round starts once the last one has ended
-  assign stopped = !i_enable || i_drain || i_scrub_interval == '0;
-  assign last_count = i_scrub_interval - 1'b1;
+  assign stopped = !i_enable || i_drain || interval_off_r;
 
   always_comb begin
     round_idle = 1'b1;
@@ -162,14 +173,14 @@ module qz_scrub
     end
   end
 
-  assign round_start = !stopped && count_r >= last_count && round_idle && row_limit_r != '0;
+  assign round_start = !stopped && count_r >= last_count_r && round_idle && row_limit_r != '0;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_enable || i_scrub_interval == '0) begin
+    if (!i_rst_n || !i_enable || interval_off_r) begin
       count_r <= '0;
     end else if (round_start) begin
       count_r <= '0;
-    end else if (!i_drain && count_r < last_count) begin
+    end else if (!i_drain && count_r < last_count_r) begin
       count_r <= count_r + 1'b1;
     end
   end

@@ -39,6 +39,7 @@ module tb_qz_scrub;
   logic                                  enable;
   logic                                  drain;
   logic        [ SCRUB_INTERVAL_W-1:0]   interval;
+  logic        [ SCRUB_INTERVAL_W-1:0]   interval_settled;
   logic        [  CAPACITY_UNIT_W-1:0]   capacity_mib;
   logic        [            CAP_W-1:0]   starve_cap;
   bank_state_t [     NUM_BANK_IDX-1:0]   bank_state;
@@ -232,7 +233,7 @@ module tb_qz_scrub;
   endfunction
 
   function automatic bit scrub_stopped();
-    return !enable || drain || interval == 0;
+    return !enable || drain || interval_settled == 0;
   endfunction
 
   function automatic bit all_idle();
@@ -362,11 +363,11 @@ module tb_qz_scrub;
         end
       end
     end
-    if (!enable || interval == 0) begin
+    if (!enable || interval_settled == 0) begin
       count = 0;
     end else if (drain) begin
       // The counter holds
-    end else if (count >= int'(interval) - 1 && idle && row_limit() != 0) begin
+    end else if (count >= int'(interval_settled) - 1 && idle && row_limit() != 0) begin
       count       = 0;
       round_start = cycle;
       rounds++;
@@ -376,7 +377,7 @@ module tb_qz_scrub;
         retried[r]    = 1'b0;
         want_since[r] = cycle;
       end
-    end else if (count < int'(interval) - 1) begin
+    end else if (count < int'(interval_settled) - 1) begin
       count++;
     end
   endfunction
@@ -549,6 +550,9 @@ module tb_qz_scrub;
       model_interval(idle);
       model_waits(was_waiting, stranded, taken, iso_req_refused, owner);
     end
+
+    // Follow the scrubber's settled copy of the interval, which reads as off in reset
+    interval_settled = rst_n ? interval : '0;
   end
 
   // ------------------------------------------------------------------
