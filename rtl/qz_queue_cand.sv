@@ -18,6 +18,10 @@ module qz_queue_cand
     input  logic        [     ENTRIES-1:0] i_row_hit,
     input  logic                           i_enable,
     input  bank_state_t [NUM_BANK_IDX-1:0] i_bank_state,
+    input  logic                           i_row_bcast_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  row_issue_t                     i_row_bcast,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           i_take,
     output logic                           o_valid,
     output logic        [       IDX_W-1:0] o_idx,
@@ -38,39 +42,43 @@ module qz_queue_cand
   logic       [ENTRIES-1:0] sel_r;
   logic       [ENTRIES-1:0] sel_nxt;
   logic       [  IDX_W-1:0] pick;
+  dram_addr_t               pick_addr;
   logic                     open_now;
   logic                     hit_now;
+  logic                     bcast_touch;
 
-  // Index of the one-hot grant
+  // Index and address of the one-hot grant
   always_comb begin
-    pick = '0;
+    pick      = '0;
+    pick_addr = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (i_grant[e]) pick |= IDX_W'(e);
+      pick_addr |= i_grant[e] ? i_entry_addr[e] : '0;
     end
   end
 
   // Register the pick. The pick after a column command often finds nothing,
   // because that command still blocks every bank in the cycle of the pick; an
-  // untaken candidate is then kept, so it can go a cycle later.
+  // untaken candidate is then kept, so it can go a cycle later. Only the
+  // one-hot copy and the held flag wait on the take, and the index, address
+  // and open flag keep their last pick, which no one reads once the one-hot
+  // copy is clear.
   always_comb begin
     held_nxt = 1'b0;
-    idx_nxt  = '0;
-    addr_nxt = '0;
-    open_nxt = 1'b0;
     sel_nxt  = '0;
     if (o_valid && !i_take) begin
       held_nxt = held_r;
-      idx_nxt  = idx_r;
-      addr_nxt = addr_r;
-      open_nxt = open_r;
       sel_nxt  = sel_r;
     end
+    idx_nxt  = idx_r;
+    addr_nxt = addr_r;
+    open_nxt = open_r;
     if (|i_grant) begin
       held_nxt = 1'b1;
-      idx_nxt  = pick;
-      addr_nxt = i_entry_addr[pick];
-      open_nxt = |(i_grant & i_entry_open);
       sel_nxt  = i_grant;
+      idx_nxt  = pick;
+      addr_nxt = pick_addr;
+      open_nxt = |(i_grant & i_entry_open);
     end
   end
 
@@ -96,15 +104,31 @@ module qz_queue_cand
   // bank lookups off the path into the scheduler. The entry flags are read
   // through the one-hot copy of the index, because a binary index fans out to
   // every entry.
-  assign open_now       = i_bank_state[{addr_r.rank, addr_r.bg, addr_r.bank}].open;
-  assign hit_now        = ROW && |(sel_r & i_row_hit) && open_now;
+  assign open_now = i_bank_state[{addr_r.rank, addr_r.bg, addr_r.bank}].open;
+  assign hit_now  = ROW && |(sel_r & i_row_hit) && open_now;
 
-  assign o_valid        = |(sel_r & i_ready) && i_enable && open_now == open_r && !hit_now;
-  assign o_idx          = idx_r;
-  assign o_addr         = addr_r;
-  assign o_urgent       = |(sel_r & i_urgent);
+  // Drop a column candidate whose bank the row broadcast closes or opens. The
+  // bank table and the row-hit bits take that command only at the end of this
+  // cycle, and the candidate is formed again from them.
+  always_comb begin
+    bcast_touch = 1'b0;
+    if (!ROW && i_row_bcast_valid && i_row_bcast.rank == addr_r.rank) begin
+      case (i_row_bcast.cmd)
+        ROW_ACT, ROW_PRE:
+        bcast_touch = i_row_bcast.bg == addr_r.bg && i_row_bcast.bank == addr_r.bank;
+        ROW_PRESB, ROW_REFSB: bcast_touch = i_row_bcast.bank == addr_r.bank;
+        ROW_PREAB, ROW_REFAB: bcast_touch = 1'b1;
+        default: bcast_touch = 1'b0;
+      endcase
+    end
+  end
+
+  assign o_valid = |(sel_r & i_ready) && i_enable && open_now == open_r && !hit_now && !bcast_touch;
+  assign o_idx = idx_r;
+  assign o_addr = addr_r;
+  assign o_urgent = |(sel_r & i_urgent);
   assign o_open_at_pick = open_r;
-  assign o_sel          = sel_r;
+  assign o_sel = sel_r;
 
 `ifndef SYNTHESIS
   a_sel_onehot :
@@ -116,6 +140,19 @@ module qz_queue_cand
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       held_r && i_entry_live[idx_r] |-> addr_r == i_entry_addr[idx_r])
   else $error("candidate address differs from its entry");
+
+  a_bcast_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !ROW && i_row_bcast_valid && i_row_bcast.rank == o_addr.rank
+      && (i_row_bcast.cmd inside {ROW_PREAB, ROW_REFAB} || i_row_bcast.bank == o_addr.bank
+          && (i_row_bcast.cmd inside {ROW_PRESB, ROW_REFSB}
+              || i_row_bcast.cmd inside {ROW_ACT, ROW_PRE} && i_row_bcast.bg == o_addr.bg))
+      |-> !o_valid)
+  else $error("column candidate offered while the row broadcast closes or opens its bank");
+
+  a_bcast_reform :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bcast_touch && !(|i_grant) |=> !held_r)
+  else $error("column candidate kept across a row broadcast to its bank");
 
   a_valid_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

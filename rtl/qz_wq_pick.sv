@@ -29,6 +29,8 @@ module qz_wq_pick
     input logic        [NUM_BANK_IDX-1:0] i_can_wr,
     input logic        [NUM_BANK_IDX-1:0] i_bank_has_hit,
     input logic                           i_write_mode,
+    input logic                           i_row_bcast_valid,
+    input row_issue_t                     i_row_bcast,
 
     // Candidates and takes
     output col_cand_t                o_wr_col_cand,
@@ -114,52 +116,56 @@ module qz_wq_pick
       .ENTRIES(DEPTH),
       .ROW    (1'b0)
   ) u_wr_cand (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_grant       (pick_grant[PICK_WR]),
-      .i_entry_addr  (i_entry_addr),
-      .i_entry_open  (bank_open),
-      .i_entry_live  (i_valid),
-      .i_ready       (i_valid & ~i_issued & i_row_hit & ~i_blk_hit),
-      .i_urgent      (i_aged),
-      .i_row_hit     (i_row_hit),
-      .i_enable      (!i_wr_cand_busy),
-      .i_bank_state  (i_bank_state),
-      .i_take        (i_wr_col_take),
-      .o_valid       (wr_valid),
-      .o_idx         (wr_idx),
-      .o_addr        (wr_addr),
-      .o_urgent      (wr_urgent),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_grant          (pick_grant[PICK_WR]),
+      .i_entry_addr     (i_entry_addr),
+      .i_entry_open     (bank_open),
+      .i_entry_live     (i_valid),
+      .i_ready          (i_valid & ~i_issued & i_row_hit & ~i_blk_hit),
+      .i_urgent         (i_aged),
+      .i_row_hit        (i_row_hit),
+      .i_enable         (!i_wr_cand_busy),
+      .i_bank_state     (i_bank_state),
+      .i_row_bcast_valid(i_row_bcast_valid),
+      .i_row_bcast      (i_row_bcast),
+      .i_take           (i_wr_col_take),
+      .o_valid          (wr_valid),
+      .o_idx            (wr_idx),
+      .o_addr           (wr_addr),
+      .o_urgent         (wr_urgent),
       /* verilator lint_off PINCONNECTEMPTY */
-      .o_open_at_pick(),
+      .o_open_at_pick   (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .o_sel         (wr_sel_r)
+      .o_sel            (wr_sel_r)
   );
 
   qz_queue_cand #(
       .ENTRIES(DEPTH),
       .ROW    (1'b0)
   ) u_rmw_cand (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_grant       (pick_grant[PICK_RMW]),
-      .i_entry_addr  (i_entry_addr),
-      .i_entry_open  (bank_open),
-      .i_entry_live  (i_valid),
-      .i_ready       (i_needs_rmw & i_row_hit & ~i_blk_hit),
-      .i_urgent      (i_fwd_pend),
-      .i_row_hit     (i_row_hit),
-      .i_enable      (1'b1),
-      .i_bank_state  (i_bank_state),
-      .i_take        (i_rmw_col_take),
-      .o_valid       (rmw_valid),
-      .o_idx         (rmw_idx),
-      .o_addr        (rmw_addr),
-      .o_urgent      (rmw_urgent),
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_grant          (pick_grant[PICK_RMW]),
+      .i_entry_addr     (i_entry_addr),
+      .i_entry_open     (bank_open),
+      .i_entry_live     (i_valid),
+      .i_ready          (i_needs_rmw & i_row_hit & ~i_blk_hit),
+      .i_urgent         (i_fwd_pend),
+      .i_row_hit        (i_row_hit),
+      .i_enable         (1'b1),
+      .i_bank_state     (i_bank_state),
+      .i_row_bcast_valid(i_row_bcast_valid),
+      .i_row_bcast      (i_row_bcast),
+      .i_take           (i_rmw_col_take),
+      .o_valid          (rmw_valid),
+      .o_idx            (rmw_idx),
+      .o_addr           (rmw_addr),
+      .o_urgent         (rmw_urgent),
       /* verilator lint_off PINCONNECTEMPTY */
-      .o_open_at_pick(),
+      .o_open_at_pick   (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .o_sel         (rmw_sel_r)
+      .o_sel            (rmw_sel_r)
   );
 
   qz_queue_cand #(
@@ -178,6 +184,8 @@ module qz_wq_pick
       .i_row_hit(i_row_hit),
       .i_enable(1'b1),
       .i_bank_state(i_bank_state),
+      .i_row_bcast_valid(i_row_bcast_valid),
+      .i_row_bcast(i_row_bcast),
       .i_take(i_wq_row_take),
       .o_valid(row_valid),
       .o_idx(row_idx),
