@@ -238,8 +238,20 @@ module tb_qz_wq;
   bit                             blk_prev;
   dram_addr_t                     blk_prev_addr;
 
-  // Scheduler stand-in state
+  // Scheduler stand-in state; with bcast_delay the broadcast is the row
+  // command picked in the cycle before, as the row issue register gives it
   logic        [NUM_BANK_IDX-1:0] tb_open;
+  bit                             bcast_delay;
+  bit                             row_pick_valid;
+  row_issue_t                     row_pick;
+  bit                             row_reg_valid;
+  row_issue_t                     row_reg;
+  bit                             wr_cand_prev;
+  dram_addr_t                     wr_cand_prev_addr;
+  bit                             rmw_cand_prev;
+  dram_addr_t                     rmw_cand_prev_addr;
+  int                             bcast_drops;
+  int                             bcast_inserts;
   row_t                           tb_row          [NUM_BANK_IDX];
   logic        [NUM_BANK_IDX-1:0] hit_any_prev;
   int                             last_col;
@@ -875,6 +887,16 @@ module tb_qz_wq;
       record(wq_row_cand.cmd == ROW_ACT || wq_row_cand.cmd == ROW_PRE, "row candidate command");
     end
 
+    // A column candidate is dropped while the broadcast closes or opens its bank
+    record(!(wr_col_cand.valid && row_touches(row_bcast_valid, row_bcast, wr_col_cand.addr)),
+           $sformatf("WR candidate %s offered with a row broadcast to its bank",
+                     addr_name(wr_col_cand.addr)));
+    record(!(rmw_col_cand.valid && row_touches(row_bcast_valid, row_bcast, rmw_col_cand.addr)),
+           $sformatf("RMW candidate %s offered with a row broadcast to its bank",
+                     addr_name(rmw_col_cand.addr)));
+    if (wr_cand_prev && row_touches(row_bcast_valid, row_bcast, wr_cand_prev_addr)) bcast_drops++;
+    if (rmw_cand_prev && row_touches(row_bcast_valid, row_bcast, rmw_cand_prev_addr)) bcast_drops++;
+
     // Isolation request register
     record(iso_req_valid == req_valid, $sformatf(
            "isolation request valid %0d, expected %0d", iso_req_valid, req_valid));
@@ -1001,6 +1023,9 @@ module tb_qz_wq;
         end
       end
       if (row_bcast_valid) apply_row_cmd(row_bcast);
+      if (wr_valid && wr_ready && row_touches(row_bcast_valid, row_bcast, wr_line.addr)) begin
+        bcast_inserts++;
+      end
       if (wr_col_take) model_wr_take(wr_col_cand);
       if (rmw_col_take) model_rmw_take(rmw_col_cand);
       if (ap_bank >= 0) tb_open[ap_bank] = 1'b0;
@@ -1027,6 +1052,12 @@ module tb_qz_wq;
       if (wr_valid && wr_ready) wr_pending = 1'b0;
       if (fwd_req_valid && fwd_req_ready) fwd_cur = null;
       hit_any_prev  = hit_any;
+      row_reg_valid = row_pick_valid;
+      row_reg       = row_pick;
+      wr_cand_prev       = wr_col_cand.valid && !wr_col_take;
+      wr_cand_prev_addr  = wr_col_cand.addr;
+      rmw_cand_prev      = rmw_col_cand.valid && !rmw_col_take;
+      rmw_cand_prev_addr = rmw_col_cand.addr;
       blk_prev      = blk.valid;
       blk_prev_addr = blk.addr;
       if (cycle % 64 == 0) prune_entries();
@@ -1036,13 +1067,25 @@ module tb_qz_wq;
   // ------------------------------------------------------------------
   // Drive the next cycle
 
-  function automatic bit col_conflict(dram_addr_t addr);
-    if (!row_bcast_valid || row_bcast.rank != addr.rank) return 1'b0;
-    case (row_bcast.cmd)
+  function automatic bit row_touches(bit valid, row_issue_t cmd, dram_addr_t addr);
+    if (!valid || cmd.rank != addr.rank) return 1'b0;
+    case (cmd.cmd)
       ROW_PREAB, ROW_REFAB: return 1'b1;
-      ROW_PRESB, ROW_REFSB: return row_bcast.bank == addr.bank;
-      default: return row_bcast.bg == addr.bg && row_bcast.bank == addr.bank;
+      ROW_PRESB, ROW_REFSB: return cmd.bank == addr.bank;
+      ROW_ACT, ROW_PRE: return cmd.bg == addr.bg && cmd.bank == addr.bank;
+      default: return 1'b0;
     endcase
+  endfunction
+
+  // A column command waits for a row command to its bank in this cycle, and
+  // for the registered one, which the scheduler masks
+  function automatic bit col_conflict(dram_addr_t addr);
+    return row_touches(row_pick_valid, row_pick, addr) || row_touches(row_bcast_valid, row_bcast, addr);
+  endfunction
+
+  // Mask every row command to the rank of the registered command
+  function automatic bit row_masked(dram_addr_t addr);
+    return bcast_delay && row_reg_valid && row_reg.rank == addr.rank;
   endfunction
 
   function automatic bit col_ok(col_cand_t cand, logic [NUM_BANK_IDX-1:0] can);
@@ -1061,37 +1104,40 @@ module tb_qz_wq;
     addr = pool[pick(0, pool.size() - 1)];
     b    = bank_of(addr);
     kind = pick(0, 9);
-    row_bcast.rank = addr.rank;
-    row_bcast.bg   = addr.bg;
-    row_bcast.bank = addr.bank;
-    row_bcast.row  = chance(50) ? addr.row : ROW_W'(rnd());
+    if (row_masked(addr)) return;
+    row_pick.rank = addr.rank;
+    row_pick.bg   = addr.bg;
+    row_pick.bank = addr.bank;
+    row_pick.row  = chance(50) ? addr.row : ROW_W'(rnd());
     if (kind < 4) begin
       if (!can_act[b]) return;
-      row_bcast.cmd = ROW_ACT;
+      row_pick.cmd = ROW_ACT;
     end else if (kind < 7) begin
       if (!can_pre[b]) return;
-      row_bcast.cmd = ROW_PRE;
+      row_pick.cmd = ROW_PRE;
     end else if (kind == 7) begin
-      row_bcast.cmd = ROW_PREAB;
+      row_pick.cmd = ROW_PREAB;
     end else if (kind == 8) begin
-      row_bcast.cmd = ROW_PRESB;
+      row_pick.cmd = ROW_PRESB;
     end else begin
       closed = 1'b1;
       for (int i = 0; i < NUM_BANK_IDX; i++) begin
         if ((i >> (BG_W + BANK_W)) == int'(addr.rank) && tb_open[i]) closed = 1'b0;
       end
       if (!closed) return;
-      row_bcast.cmd = ROW_REFAB;
+      row_pick.cmd = ROW_REFAB;
     end
-    row_bcast_valid = 1'b1;
+    row_pick_valid = 1'b1;
   endfunction
 
   always @(negedge clk) begin
     wr_col_take     = 1'b0;
     rmw_col_take    = 1'b0;
     wq_row_take     = 1'b0;
-    row_bcast_valid = 1'b0;
-    row_bcast       = '0;
+    row_bcast_valid = bcast_delay && rst_n ? row_reg_valid : 1'b0;
+    row_bcast       = bcast_delay && rst_n ? row_reg : '0;
+    row_pick_valid  = 1'b0;
+    row_pick        = '0;
     lookup_valid    = 1'b0;
     dec_valid       = 1'b0;
     ap_bank         = -1;
@@ -1130,18 +1176,22 @@ module tb_qz_wq;
     // Row command: the queue's candidate, or another requester's
     if (wq_row_cand.valid && chance(p_row_take)) begin
       b = bank_of(wq_row_cand.addr);
-      if ((wq_row_cand.cmd == ROW_ACT && can_act[b]) || (wq_row_cand.cmd == ROW_PRE && can_pre[b]))
-      begin
-        wq_row_take     = 1'b1;
-        row_bcast_valid = 1'b1;
-        row_bcast.cmd   = wq_row_cand.cmd;
-        row_bcast.rank  = wq_row_cand.addr.rank;
-        row_bcast.bg    = wq_row_cand.addr.bg;
-        row_bcast.bank  = wq_row_cand.addr.bank;
-        row_bcast.row   = wq_row_cand.addr.row;
+      if (((wq_row_cand.cmd == ROW_ACT && can_act[b]) || (wq_row_cand.cmd == ROW_PRE && can_pre[b]))
+          && !row_masked(wq_row_cand.addr)) begin
+        wq_row_take    = 1'b1;
+        row_pick_valid = 1'b1;
+        row_pick.cmd   = wq_row_cand.cmd;
+        row_pick.rank  = wq_row_cand.addr.rank;
+        row_pick.bg    = wq_row_cand.addr.bg;
+        row_pick.bank  = wq_row_cand.addr.bank;
+        row_pick.row   = wq_row_cand.addr.row;
       end
     end
-    if (!row_bcast_valid && chance(p_other_row)) other_row_cmd();
+    if (!row_pick_valid && chance(p_other_row)) other_row_cmd();
+    if (!bcast_delay) begin
+      row_bcast_valid = row_pick_valid;
+      row_bcast       = row_pick;
+    end
 
     // Column command
     if (cycle - last_col >= COL_GAP) begin
@@ -1350,6 +1400,10 @@ module tb_qz_wq;
     for (int t = 0; t < 2 ** TAG_W; t++) free_tags.push_back(t);
     tb_open      = '0;
     hit_any_prev = '0;
+    row_reg_valid = 1'b0;
+    row_reg       = '0;
+    wr_cand_prev  = 1'b0;
+    rmw_cand_prev = 1'b0;
     for (int b = 0; b < NUM_BANK_IDX; b++) tb_row[b] = '0;
     last_col = cycle;
     last_ret = cycle;
@@ -1987,6 +2041,9 @@ module tb_qz_wq;
     bank_has_hit         = '0;
     row_bcast_valid      = 1'b0;
     row_bcast            = '0;
+    bcast_delay          = 1'b0;
+    bcast_drops          = 0;
+    bcast_inserts        = 0;
     write_mode           = 1'b0;
     wr_col_take          = 1'b0;
     rmw_col_take         = 1'b0;
@@ -2018,7 +2075,18 @@ module tb_qz_wq;
     run_urgent_rows();
     run_rmw_isolation();
     run_random("random traffic on 32 lines, short write-age caps", 8000, 32, 60, 1'b1);
+    bcast_delay = 1'b1;
+    run_random("random merges on 8 lines, delayed row broadcast", 8000, 8, 70);
+    run_random("random traffic on 32 lines, delayed row broadcast", 10000, 32, 60, 1'b1);
+    run_urgent_rows();
+    bcast_delay = 1'b0;
     run_reset();
+
+    // Check that the delayed broadcast met candidates and new entries of its banks
+    $display("row broadcasts: %0d column candidates dropped, %0d entries inserted in their cycle",
+             bcast_drops, bcast_inserts);
+    record(bcast_drops > 0, "no column candidate met a row broadcast to its bank");
+    record(bcast_inserts > 0, "no entry was inserted in the cycle of a row broadcast to its bank");
 
     // Check that every cause of urgency was seen on its candidates
     $display("urgent candidates: WR %0d of %0d, RMW %0d of %0d", wr_urgency_seen[1],
