@@ -140,6 +140,31 @@ of the write-queue merge pipeline are registered, and a queue looks up the bank
 state of its registered candidate with the address held in the candidate,
 which is the entry's own address while the entry is live.
 
+A candidate register takes the address of its pick from the one-hot grant,
+not through the encoded index, and keeps its index, address and open flag
+until the next pick. Only its one-hot copy and its held flag follow the take,
+so the take does not reach the address registers. A column candidate is
+not offered in a cycle in which ``row_bcast`` closes or opens its bank, and is
+not kept into the next cycle, so the next pick forms it again from the
+updated row-hit bits. The assertions ``a_bcast_drop`` and ``a_bcast_reform``
+of ``qz_queue_cand`` check both.
+
+The row-hit bits follow ``row_bcast`` and the bank table follows the row
+command at the same clock edge, so a hit bit and the open flag of its bank
+always describe the same command. An entry inserted in the cycle of a
+broadcast to its bank takes its bit from that broadcast, because the bank
+table does not show the command yet.
+
+Until ``qz_sched`` drives ``row_issue_r`` on ``row_bcast``, ``qz_subch``
+registers the broadcast for the two queues, so the queues already see the
+command of the previous cycle. The bank table and the tracker still take the
+command in the cycle of its pick. In that state a hit counts one cycle after
+the ACT opens the bank in the table. A stale hit of an entry whose bank was
+closed by an auto-precharge and opened on another row can be picked in that
+cycle, but its candidate is not offered, because the hit bit is clear by
+then. The register must be removed when the scheduler's broadcast becomes a
+register, or the queues see every row command two cycles late.
+
 .. list-table::
    :header-rows: 1
 
@@ -632,6 +657,10 @@ source ``SRC_SCRUB`` return to it. It retries an uncorrectable line once and
 requests isolations as the specification says. A new interval does not start
 before the previous reads have ended, so at most one read per rank is
 outstanding.
+
+The last count of the interval and the flag that the interval is 0 are
+held in settle registers, so a new ``SCRUB_INTERVAL`` takes effect one cycle
+after it reaches the scrubber.
 
 Each rank is idle, wants a read, has one out, or waits after an isolation
 request. A round sets every rank to want a read. The requests are formed again
