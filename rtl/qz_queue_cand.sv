@@ -141,18 +141,20 @@ module qz_queue_cand
       held_r && i_entry_live[idx_r] |-> addr_r == i_entry_addr[idx_r])
   else $error("candidate address differs from its entry");
 
-  a_bcast_drop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !ROW && i_row_bcast_valid && i_row_bcast.rank == o_addr.rank
-      && (i_row_bcast.cmd inside {ROW_PREAB, ROW_REFAB} || i_row_bcast.bank == o_addr.bank
-          && (i_row_bcast.cmd inside {ROW_PRESB, ROW_REFSB}
-              || i_row_bcast.cmd inside {ROW_ACT, ROW_PRE} && i_row_bcast.bg == o_addr.bg))
-      |-> !o_valid)
-  else $error("column candidate offered while the row broadcast closes or opens its bank");
+  if (!ROW) begin : g_bcast_checks
+    a_bcast_drop :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_row_bcast_valid && i_row_bcast.rank == o_addr.rank
+        && (i_row_bcast.cmd inside {ROW_PREAB, ROW_REFAB} || i_row_bcast.bank == o_addr.bank
+            && (i_row_bcast.cmd inside {ROW_PRESB, ROW_REFSB}
+                || i_row_bcast.cmd inside {ROW_ACT, ROW_PRE} && i_row_bcast.bg == o_addr.bg))
+        |-> !o_valid)
+    else $error("column candidate offered while the row broadcast closes or opens its bank");
 
-  a_bcast_reform :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bcast_touch && !(|i_grant) |=> !held_r)
-  else $error("column candidate kept across a row broadcast to its bank");
+    a_bcast_reform :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) bcast_touch && !(|i_grant) |=> !held_r)
+    else $error("column candidate kept across a row broadcast to its bank");
+  end
 
   a_valid_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
