@@ -10,6 +10,7 @@ module qz_queue_cand
     input  logic                           i_clk,
     input  logic                           i_rst_n,
     input  logic        [     ENTRIES-1:0] i_grant,
+    input  logic                           i_any,
     input  dram_addr_t  [     ENTRIES-1:0] i_entry_addr,
     input  logic        [     ENTRIES-1:0] i_entry_open,
     input  logic        [     ENTRIES-1:0] i_entry_live,
@@ -46,6 +47,7 @@ module qz_queue_cand
   logic                     open_now;
   logic                     hit_now;
   logic                     bcast_touch;
+  logic                     keep;
 
   // Index and address of the one-hot grant
   always_comb begin
@@ -62,24 +64,15 @@ module qz_queue_cand
   // untaken candidate is then kept, so it can go a cycle later. Only the
   // one-hot copy and the held flag wait on the take, and the index, address
   // and open flag keep their last pick, which no one reads once the one-hot
-  // copy is clear.
+  // copy is clear. The registers load on i_any, the OR of the requests,
+  // which is known before the age matrix has granted one of them.
   always_comb begin
-    held_nxt = 1'b0;
-    sel_nxt  = '0;
-    if (o_valid && !i_take) begin
-      held_nxt = held_r;
-      sel_nxt  = sel_r;
-    end
-    idx_nxt  = idx_r;
-    addr_nxt = addr_r;
-    open_nxt = open_r;
-    if (|i_grant) begin
-      held_nxt = 1'b1;
-      sel_nxt  = i_grant;
-      idx_nxt  = pick;
-      addr_nxt = pick_addr;
-      open_nxt = |(i_grant & i_entry_open);
-    end
+    keep     = o_valid && !i_take && !i_any;
+    held_nxt = i_any || (keep && held_r);
+    sel_nxt  = i_grant | (keep ? sel_r : '0);
+    idx_nxt  = i_any ? pick : idx_r;
+    addr_nxt = i_any ? pick_addr : addr_r;
+    open_nxt = i_any ? |(i_grant & i_entry_open) : open_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -155,6 +148,10 @@ module qz_queue_cand
     assert property (@(posedge i_clk) disable iff (!i_rst_n) bcast_touch && !(|i_grant) |=> !held_r)
     else $error("column candidate kept across a row broadcast to its bank");
   end
+
+  a_any_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_any == (|i_grant))
+  else $error("request flag of a pick differs from its grant");
 
   a_valid_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
