@@ -94,12 +94,16 @@ module qz_wq
   typedef logic [FWD_CNT_W-1:0] fwd_cnt_t;
   typedef logic [CAP_W-1:0] wait_t;
 
-  // Lowest set bit of a slot vector
-  function automatic slot_t lowest(input logic [DEPTH-1:0] vec);
-    lowest = '0;
-    for (int i = DEPTH - 1; i >= 0; i--) begin
-      if (vec[i]) lowest = slot_t'(i);
+  // Lowest set bit of a slot vector, one-hot. The OR of the bits below each
+  // position is formed by doubling steps, because a loop from the top bit
+  // builds a chain as long as the queue.
+  function automatic logic [DEPTH-1:0] lowest_hot(input logic [DEPTH-1:0] vec);
+    logic [DEPTH-1:0] below;
+    below = vec << 1;
+    for (int step = 1; step < DEPTH; step *= 2) begin
+      below |= below << step;
     end
+    return vec & ~below;
   endfunction
 
   // Index of a one-hot slot vector
@@ -218,6 +222,7 @@ module qz_wq
   logic       [      DEPTH-1:0] freeable;
   logic                         retire;
   slot_t                        retire_slot;
+  logic       [      DEPTH-1:0] retire_hot;
   logic       [QUEUE_CNT_W-1:0] count_r;
   logic                         aged_r;
 
@@ -265,7 +270,7 @@ module qz_wq
   assign wr_open_any = |wr_open_match;
   assign wr_open_slot = encode(wr_open_match);
   assign has_free = !(&valid_r);
-  assign free_slot = lowest(~valid_r);
+  assign free_slot = encode(lowest_hot(~valid_r));
 
   // A WR issuing this cycle closes its entry, so a same-cycle write opens a new one
   assign wr_open_taken = i_wr_col_take && wr_cand_idx == wr_open_slot;
@@ -443,11 +448,12 @@ module qz_wq
   // Free one slot a cycle once its data has left and nothing still needs it
   assign freeable    = valid_r & issued_r & ~rmw_out_r & ~fwd_pend & ~lookup_inc;
   assign retire      = |freeable;
-  assign retire_slot = lowest(freeable);
+  assign retire_hot  = lowest_hot(freeable);
+  assign retire_slot = encode(retire_hot);
 
   // A host write can complete a waiting entry, which then retires and ends
   // its wait
-  assign wait_freed  = retire ? rmw_wait_r & (DEPTH'(1) << retire_slot) : '0;
+  assign wait_freed  = rmw_wait_r & retire_hot;
 
   // Next entry state
   always_comb begin
@@ -472,10 +478,8 @@ module qz_wq
       end
     end
 
-    if (retire) begin
-      valid_nxt[retire_slot]    = 1'b0;
-      rmw_wait_nxt[retire_slot] = 1'b0;
-    end
+    valid_nxt &= ~retire_hot;
+    rmw_wait_nxt &= ~retire_hot;
 
     // Open a new entry, which becomes the newest of its line
     if (wr_alloc) begin
@@ -652,15 +656,22 @@ module qz_wq
       count_r <= '0;
       aged_r  <= 1'b0;
     end else begin
-      count_r <= count_r + QUEUE_CNT_W'(wr_alloc) - QUEUE_CNT_W'(retire);
-      aged_r  <= |(valid_r & ~issued_r & aged);
+      count_r <= retire ? count_r + QUEUE_CNT_W'(wr_alloc) - 1'b1 : count_r + QUEUE_CNT_W'(wr_alloc);
+      aged_r <= |(valid_r & ~issued_r & aged);
     end
   end
 
   // Count the entries of each rank from allocation to retirement
   logic [RANK_W-1:0] retire_rank;
 
-  assign retire_rank = addr_r[retire_slot].rank;
+  // Take the rank from the one-hot retirement and apply it as the late free,
+  // because the retirement waits on this cycle's lookup
+  always_comb begin
+    retire_rank = '0;
+    for (int e = 0; e < DEPTH; e++) begin
+      retire_rank |= retire_hot[e] ? addr_r[e].rank : '0;
+    end
+  end
 
   qz_rank_count #(
       .NUM_RANKS(NUM_RANKS),
@@ -670,10 +681,10 @@ module qz_wq
       .i_rst_n      (i_rst_n),
       .i_insert     (wr_alloc),
       .i_insert_rank(i_wr_line.addr.rank),
-      .i_free       (retire),
-      .i_free_rank  (retire_rank),
-      .i_late_free  (1'b0),
-      .i_late_rank  ('0),
+      .i_free       (1'b0),
+      .i_free_rank  ('0),
+      .i_late_free  (retire),
+      .i_late_rank  (retire_rank),
       .i_entry_valid(valid_r),
       .i_entry_addr (addr_r),
       .o_pending    (o_rank_pending)
