@@ -74,6 +74,14 @@ module qz_subch
     input  logic [PHY_DATA_W-1:0] i_phy_rddata
 );
 
+  // Locked configuration, registered on entry
+  timing_t timing_r;
+  sched_cfg_t sched_cfg_r;
+  rh_cfg_t rh_cfg_r;
+  logic [PD_IDLE_W-1:0] pd_idle_r;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_r;
+  logic [CAPACITY_UNIT_W-1:0] capacity_mib_r;
+
   // Bank state and eligibility
   bank_state_t [NUM_BANK_IDX-1:0] bank_state;
   logic [NUM_BANK_IDX-1:0] can_act;
@@ -83,6 +91,8 @@ module qz_subch
   logic [NUM_BANK_IDX-1:0] bank_has_hit;
   logic row_bcast_valid;
   row_issue_t row_bcast;
+  logic queue_bcast_valid_r;
+  row_issue_t queue_bcast_r;
   logic write_mode;
 
   // Candidates and takes
@@ -189,13 +199,38 @@ module qz_subch
   hard_bit_t [HARD_BITS-1:0] hard_bits;
   line_raw_t raw_line;
 
+  // Register the locked configuration once on entry. These registers change
+  // only while CTRL.ENABLE is 0 and an APB access takes two cycles, so the copy
+  // has settled before the access that sets CTRL.ENABLE ends.
+  always_ff @(posedge i_clk) begin
+    timing_r         <= i_timing;
+    sched_cfg_r      <= i_sched_cfg;
+    rh_cfg_r         <= i_rh_cfg;
+    pd_idle_r        <= i_pd_idle;
+    scrub_interval_r <= i_scrub_interval;
+    capacity_mib_r   <= i_capacity_mib;
+  end
+
+  // Give the queues the row command of the previous cycle. This register
+  // stands in for the row issue register of the scheduler, whose broadcast is
+  // still the command of this cycle, and goes once the broadcast is row_issue_r.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_bcast_valid_r <= 1'b0;
+      queue_bcast_r       <= '0;
+    end else begin
+      queue_bcast_valid_r <= row_bcast_valid;
+      queue_bcast_r       <= row_bcast;
+    end
+  end
+
   // Read queue
   qz_rq #(
       .NUM_RANKS(NUM_RANKS)
   ) u_rq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_sched_cfg      (i_sched_cfg),
+      .i_sched_cfg      (sched_cfg_r),
       .i_rd_valid       (i_rd_valid),
       .o_rd_ready       (o_rd_ready),
       .i_rd_line        (i_rd_line),
@@ -217,8 +252,8 @@ module qz_subch
       .i_can_pre        (can_pre),
       .i_can_rd         (can_rd),
       .i_bank_has_hit   (bank_has_hit),
-      .i_row_bcast_valid(row_bcast_valid),
-      .i_row_bcast      (row_bcast),
+      .i_row_bcast_valid(queue_bcast_valid_r),
+      .i_row_bcast      (queue_bcast_r),
       .o_rd_col_cand    (rd_col_cand),
       .i_rd_col_take    (rd_col_take),
       .o_rd_row_cand    (rd_row_cand),
@@ -250,7 +285,7 @@ module qz_subch
   ) u_wq (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_sched_cfg      (i_sched_cfg),
+      .i_sched_cfg      (sched_cfg_r),
       .i_wr_valid       (i_wr_valid),
       .o_wr_ready       (o_wr_ready),
       .i_wr_line        (i_wr_line),
@@ -273,8 +308,8 @@ module qz_subch
       .i_can_rd         (can_rd),
       .i_can_wr         (can_wr),
       .i_bank_has_hit   (bank_has_hit),
-      .i_row_bcast_valid(row_bcast_valid),
-      .i_row_bcast      (row_bcast),
+      .i_row_bcast_valid(queue_bcast_valid_r),
+      .i_row_bcast      (queue_bcast_r),
       .i_write_mode     (write_mode),
       .o_wr_col_cand    (wr_col_cand),
       .i_wr_col_take    (wr_col_take),
@@ -309,8 +344,8 @@ module qz_subch
   ) u_sched (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_timing         (i_timing),
-      .i_cfg            (i_sched_cfg),
+      .i_timing         (timing_r),
+      .i_cfg            (sched_cfg_r),
       .i_enable         (i_enable),
       .i_start_mode     (i_start_mode),
       .i_awake_ranks    (i_awake_ranks),
@@ -362,7 +397,7 @@ module qz_subch
       .o_scrub_col_take (scrub_col_take),
       .i_drain          (i_drain),
       .i_drain_idle     (i_drain_idle),
-      .i_pd_idle        (i_pd_idle),
+      .i_pd_idle        (pd_idle_r),
       .i_phy_rank_idle  (phy_rank_idle),
       .o_power_state    (o_power_state),
       .o_sr_done        (o_sr_done),
@@ -379,7 +414,7 @@ module qz_subch
   ) u_phy_if (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_timing           (i_timing),
+      .i_timing           (timing_r),
       .i_dev_mark         (i_dev_mark),
       .i_phy_init_done    (i_phy_init_done),
       .o_init_done        (init_done),
@@ -426,9 +461,9 @@ module qz_subch
       .i_rst_n          (i_rst_n),
       .i_enable         (i_enable),
       .i_drain          (i_drain),
-      .i_scrub_interval (i_scrub_interval),
-      .i_capacity_mib   (i_capacity_mib),
-      .i_starve_cap     (i_sched_cfg.starve_cap),
+      .i_scrub_interval (scrub_interval_r),
+      .i_capacity_mib   (capacity_mib_r),
+      .i_starve_cap     (sched_cfg_r.starve_cap),
       .i_bank_state     (bank_state),
       .i_bank_has_hit   (bank_has_hit),
       .o_scrub_row      (scrub_row),
@@ -455,7 +490,7 @@ module qz_subch
   ) u_recovery (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
-      .i_timing           (i_timing),
+      .i_timing           (timing_r),
       .i_dev_mark         (i_dev_mark),
       .i_drain            (i_drain),
       .i_bank_state       (bank_state),
@@ -498,7 +533,7 @@ module qz_subch
   ) u_rh (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_rh_cfg         (i_rh_cfg),
+      .i_rh_cfg         (rh_cfg_r),
       .i_row_bcast_valid(row_bcast_valid),
       .i_row_bcast      (row_bcast),
       .i_bank_state     (bank_state),
