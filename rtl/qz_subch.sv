@@ -91,8 +91,6 @@ module qz_subch
   logic [NUM_BANK_IDX-1:0] bank_has_hit;
   logic row_bcast_valid;
   row_issue_t row_bcast;
-  logic queue_bcast_valid_r;
-  row_issue_t queue_bcast_r;
   logic write_mode;
 
   // Candidates and takes
@@ -211,19 +209,6 @@ module qz_subch
     capacity_mib_r   <= i_capacity_mib;
   end
 
-  // Give the queues the row command of the previous cycle. This register
-  // stands in for the row issue register of the scheduler, whose broadcast is
-  // still the command of this cycle, and goes once the broadcast is row_issue_r.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      queue_bcast_valid_r <= 1'b0;
-      queue_bcast_r       <= '0;
-    end else begin
-      queue_bcast_valid_r <= row_bcast_valid;
-      queue_bcast_r       <= row_bcast;
-    end
-  end
-
   // Read queue
   qz_rq #(
       .NUM_RANKS(NUM_RANKS)
@@ -252,8 +237,8 @@ module qz_subch
       .i_can_pre        (can_pre),
       .i_can_rd         (can_rd),
       .i_bank_has_hit   (bank_has_hit),
-      .i_row_bcast_valid(queue_bcast_valid_r),
-      .i_row_bcast      (queue_bcast_r),
+      .i_row_bcast_valid(row_bcast_valid),
+      .i_row_bcast      (row_bcast),
       .o_rd_col_cand    (rd_col_cand),
       .i_rd_col_take    (rd_col_take),
       .o_rd_row_cand    (rd_row_cand),
@@ -308,8 +293,8 @@ module qz_subch
       .i_can_rd         (can_rd),
       .i_can_wr         (can_wr),
       .i_bank_has_hit   (bank_has_hit),
-      .i_row_bcast_valid(queue_bcast_valid_r),
-      .i_row_bcast      (queue_bcast_r),
+      .i_row_bcast_valid(row_bcast_valid),
+      .i_row_bcast      (row_bcast),
       .i_write_mode     (write_mode),
       .o_wr_col_cand    (wr_col_cand),
       .i_wr_col_take    (wr_col_take),

@@ -121,6 +121,7 @@ module tb_qz_phy_if;
   longint                        rd_started_q      [                       $];
   log_rec_t                      log_expect_q      [                       $];
   row_issue_t                    row_expect;
+  row_issue_t                    last_row;
   // The source and index of a column command do not reach the port.
   /* verilator lint_off UNUSEDSIGNAL */
   col_issue_t                    col_expect;
@@ -488,11 +489,13 @@ module tb_qz_phy_if;
   end
 
   // Drive one cycle of commands
+  // Present a row command in the cycle after its pick, as the scheduler's row issue register does
   task automatic issue(row_issue_t row, col_issue_t col);
-    row_issue <= row;
     col_issue <= col;
     @(posedge clk);
+    row_issue  <= row;
     row_expect <= row;
+    last_row = row;
     col_expect <= col;
   endtask
 
@@ -530,6 +533,12 @@ module tb_qz_phy_if;
           col.col  = hard_bits[entry].addr.col;
         end
         if (col.cmd == COL_RD && !rd_credit_ok) begin
+          col.valid = 1'b0;
+        end
+
+        // Keep the column off the bank of the ACT still in the row issue register
+        if (last_row.cmd == ROW_ACT && col.rank == last_row.rank && col.bg == last_row.bg &&
+            col.bank == last_row.bank) begin
           col.valid = 1'b0;
         end
 
@@ -737,6 +746,7 @@ module tb_qz_phy_if;
     row_issue       = '{cmd: ROW_NOP, default: '0};
     col_issue       = '0;
     row_expect      = '{cmd: ROW_NOP, default: '0};
+    last_row        = '{cmd: ROW_NOP, default: '0};
     col_expect      = '0;
     for (int b = 0; b < BEAT_BITS; b++) begin
       ecc_model_set_column(b, int'(ECC_H_COLS[b]));
