@@ -42,3 +42,11 @@ PNR_RUN = $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1))
 
 # Commands that synthesis and layout need on the path
 SYN_TOOLS = $(SYNTHESIS) $(ROUTER)
+
+# Equivalence of a routed netlist against its RTL, from the reference and
+# stages of its synthesis: $(call EQUIV_RUN,TOP,SYNTH_DIR,NETLIST,WORK_DIR)
+EQUIV ?= eqcheck
+EQUIV_SCRIPT := tools/equiv.sh
+EQUIV_BUDGET ?= 1800
+EQUIV_RUN = EQUIV='$(EQUIV)' sh $(EQUIV_SCRIPT) $(1) $(SYN_CLOCK) $(2) $(3) $(4) $(EQUIV_BUDGET) $(SYN_LIBS)
+SYN_TOOLS += $(EQUIV)

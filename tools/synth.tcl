@@ -92,10 +92,13 @@ read_rtl -top $top -ignore_assertions {*}$options {*}$files
 read_sdc [setting SYN_SDC]
 set_thread_count $threads
 
-# Build
+# Build, keeping the inner stages as hints for the equivalence check
 puts "synth: mapping $top on $threads threads"
-synthesize
+synthesize -stages $out/stages
 write_netlist $out/$top.v
+
+# Write the reference of the RTL for the equivalence check
+write_reference -findings $out/ref.findings $out/ref.v
 
 # Report
 report_results
