@@ -25,4 +25,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION = 45
 export PLACE_DENSITY = 0.60
 
+# Small units have more ports than the edge of their core holds at every
+# second track, so pins take every track
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 export NUM_CORES = 2

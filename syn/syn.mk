@@ -3,10 +3,11 @@
 include tools/synth.mk
 
 SYN_DIR ?= $(BUILD)/syn
-SYN_THREADS ?= 4
+SYN_THREADS ?= 2
 SYN_PATHS ?= 200
 SYN_SDC := syn/qz_dmc.sdc
 SYN_RESET := i_rst_n
+SYN_CLOCK := i_clk
 
 # ASAP7 cells at the slow corner, as the stock flow names them
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
@@ -36,12 +37,12 @@ SYN_LEFS = $(ASAP7_LEF_DIR)/asap7_tech_1x_201209.lef \
 
 # Units that are synthesized alone
 SYN_UNITS := qz_wq qz_sched qz_rob qz_axi_wr qz_axi_rd qz_fe qz_ecc_dec qz_ecc_enc \
-  qz_regs qz_rq qz_phy_if qz_recovery qz_rh qz_scrub qz_power qz_log_merge qz_subch
+  qz_regs qz_rq qz_phy_if qz_recovery qz_rh qz_scrub qz_power qz_log_merge qz_adr qz_subch
 SYN_PACKAGES := rtl/qz_pkg.sv rtl/qz_ecc_pkg.sv
 SYN_BUILDS := large small
 
 .PHONY: synth synth-check synth-unit synth-units $(addprefix synth-,$(SYN_BUILDS)) \
-        pnr pnr-check
+        pnr pnr-check pnr-report pnr-signoff pnr-equiv pnr-unit pnr-units
 
 synth-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -96,9 +97,74 @@ pnr-check: synth-check
 	@test -f $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v || \
 	  { echo "pnr: no netlist, run make synth-unit UNIT=$(PNR_UNIT) first"; exit 1; }
 
+PNR_VARS = PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(abspath $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v) \
+  PNR_SDC=$(abspath $(SYN_SDC)) RAM_MACROS="$(RAM_MACROS)"
+
 pnr: pnr-check
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr: $(PNR_UNIT) to $(PNR_TARGET) in $(PNR_DIR)"
-	+$(call PNR_RUN,syn/config.mk,$(PNR_DIR),$(PNR_TARGET)) $(PNR_KEEP) \
-	  PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(abspath $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v) \
-	  PNR_SDC=$(abspath $(SYN_SDC)) RAM_MACROS="$(RAM_MACROS)"
+	+$(call PNR_RUN,syn/config.mk,$(PNR_DIR),$(PNR_TARGET)) $(PNR_KEEP) $(PNR_VARS)
+
+# Figures of a routed unit, measured again from its final database
+PNR_FIGURES = $(PNR_DIR)/figures.log
+
+pnr-report: pnr-check
+	@test -f $(PNR_DIR)/$(PNR_RESULTS)/6_final.odb || \
+	  { echo "pnr: $(PNR_UNIT) is not routed, run make pnr PNR_UNIT=$(PNR_UNIT) PNR_TARGET=finish"; exit 1; }
+	@rm -f $(PNR_FIGURES)
+	+@$(call PNR_RUN,syn/config.mk,$(PNR_DIR),run) RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
+	  RUN_LOG_NAME_STEM=7_figures $(PNR_VARS) > $(PNR_FIGURES) 2>&1 || \
+	  { tail -20 $(PNR_FIGURES); echo "pnr: figures of $(PNR_UNIT) failed"; exit 1; }
+	@grep '^pnr: figure ' $(PNR_FIGURES) || { echo "pnr: no figures in $(PNR_FIGURES)"; exit 1; }
+
+# Check the figures of a routed unit: every net routed, no router violation,
+# no negative setup slack at WC and no negative hold slack at BC
+PNR_FIGURE_NAMES := cells area utilization nets unrouted_nets wire_length drc \
+  setup_WC hold_WC setup_BC hold_BC
+
+pnr-signoff: pnr-report
+	@awk -v unit=$(PNR_UNIT) -v names="$(PNR_FIGURE_NAMES)" ' \
+	  /^pnr: figure / { count[$$3]++; value[$$3] = $$4 }; \
+	  END { \
+	    n = split(names, list, " "); bad = 0; \
+	    for (i = 1; i <= n; i++) { \
+	      name = list[i]; \
+	      if (count[name] != 1 || value[name] !~ /^-?[0-9]+(\.[0-9]+)?$$/) { \
+	        print "pnr: " unit ": figure " name " is missing or cannot be read"; bad = 1; continue }; \
+	      printf "pnr: %s: %s %s\n", unit, name, value[name] }; \
+	    if (!bad && value["unrouted_nets"] != 0) { print "pnr: " unit ": " value["unrouted_nets"] " nets are not routed"; bad = 1 }; \
+	    if (!bad && value["drc"] != 0) { print "pnr: " unit ": " value["drc"] " router violations"; bad = 1 }; \
+	    if (!bad && value["setup_WC"] < 0) { print "pnr: " unit ": negative setup slack at WC"; bad = 1 }; \
+	    if (!bad && value["hold_BC"] < 0) { print "pnr: " unit ": negative hold slack at BC"; bad = 1 }; \
+	    print "pnr: " unit ": sign-off " (bad ? "failed" : "passed"); \
+	    exit bad }' $(PNR_FIGURES) | tee $(PNR_DIR)/signoff.txt; \
+	  exit $${PIPESTATUS[0]}
+
+# Prove the routed netlist of a unit equal to its RTL
+PNR_EQUIV_DIR = $(SYN_DIR)/equiv_$(PNR_UNIT)
+
+pnr-equiv: pnr-check
+	@test -f $(PNR_DIR)/$(PNR_RESULTS)/6_final.v || \
+	  { echo "pnr: $(PNR_UNIT) is not routed, run make pnr PNR_UNIT=$(PNR_UNIT) PNR_TARGET=finish"; exit 1; }
+	@$(call EQUIV_RUN,$(PNR_UNIT),$(SYN_DIR)/$(PNR_UNIT),$(PNR_DIR)/$(PNR_RESULTS)/6_final.v,$(PNR_EQUIV_DIR)) \
+	  | tee $(PNR_DIR)/equiv.txt; exit $${PIPESTATUS[0]}
+
+# One unit from RTL to a checked layout and equivalence proof
+pnr-unit:
+	@test -n "$(UNIT)" || { echo "pnr: give UNIT=name"; exit 1; }
+	$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT)
+	$(MAKE) --no-print-directory pnr PNR_UNIT=$(UNIT) PNR_TARGET=finish
+	@status=0; \
+	  $(MAKE) --no-print-directory pnr-signoff PNR_UNIT=$(UNIT) || status=1; \
+	  $(MAKE) --no-print-directory pnr-equiv PNR_UNIT=$(UNIT) || status=1; \
+	  exit $$status
+
+# Units laid out for sign-off, smallest first
+PNR_UNITS := qz_ecc_enc qz_log_merge qz_adr qz_axi_rd qz_ecc_dec qz_axi_wr qz_regs \
+  qz_recovery qz_rob qz_fe qz_rh
+
+pnr-units:
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }

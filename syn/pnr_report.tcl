@@ -1,0 +1,74 @@
+# Sign-off figures of a routed unit
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set_propagated_clock [all_clocks]
+read_spef $::env(RESULTS_DIR)/6_final.spef
+
+proc figure {name value} {
+  puts "pnr: figure $name $value"
+}
+
+set block [ord::get_db_block]
+set micron [$block getDbUnitsPerMicron]
+
+# Count the cells and their area, leaving out fill, tap and end cells
+set cells 0
+set area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_WELLTAP CORE_SPACER ENDCAP}} {
+    continue
+  }
+  incr cells
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $micron / $micron}]
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $micron / $micron}]
+figure cells $cells
+figure area [format %.1f $area]
+figure utilization [format %.1f [expr {100.0 * $area / $core_area}]]
+
+# Sum the routed wire and count signal nets left without one
+set wire_length 0
+set unrouted 0
+set signal_nets 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ni {SIGNAL CLOCK RESET}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr signal_nets
+  set wire [$net getWire]
+  if {$wire eq "NULL"} {
+    incr unrouted
+    continue
+  }
+  incr wire_length [$wire getLength]
+}
+figure nets $signal_nets
+figure unrouted_nets $unrouted
+figure wire_length [format %.0f [expr {double($wire_length) / $micron}]]
+
+# Count the router's violations in its final report
+set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
+if {[file exists $drc_file]} {
+  set channel [open $drc_file r]
+  set violations [regexp -all -line {^\s*violation type:} [read $channel]]
+  close $channel
+  figure drc $violations
+}
+
+# Worst slack of each check at each corner
+foreach corner $::env(CORNERS) {
+  figure setup_$corner [format %.1f [worst_slack -max -corner $corner]]
+  figure hold_$corner [format %.1f [worst_slack -min -corner $corner]]
+}
+
+# Worst setup and hold path of the sign-off corners
+report_checks -path_delay max -corner WC -format end -group_path_count 5
+report_checks -path_delay min -corner BC -format end -group_path_count 5
+report_checks -path_delay max -corner WC -fields {fanout} -digits 1
+report_checks -path_delay min -corner BC -digits 1
