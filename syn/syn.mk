@@ -42,7 +42,7 @@ SYN_PACKAGES := rtl/qz_pkg.sv rtl/qz_ecc_pkg.sv
 SYN_BUILDS := large small
 
 .PHONY: synth synth-check synth-unit synth-units $(addprefix synth-,$(SYN_BUILDS)) \
-        pnr pnr-check pnr-report pnr-signoff pnr-equiv pnr-unit pnr-units
+        pnr pnr-check pnr-report pnr-signoff pnr-figures-check pnr-equiv pnr-unit pnr-units
 
 synth-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -123,6 +123,11 @@ PNR_FIGURE_NAMES := cells area utilization nets unrouted_nets wire_length drc \
   setup_WC hold_WC setup_BC hold_BC
 
 pnr-signoff: pnr-report
+	@$(MAKE) --no-print-directory pnr-figures-check PNR_UNIT=$(PNR_UNIT)
+
+# Check the figures already measured, in PNR_FIGURES
+pnr-figures-check:
+	@test -f $(PNR_FIGURES) || { echo "pnr: no figures in $(PNR_FIGURES)"; exit 1; }
 	@awk -v unit=$(PNR_UNIT) -v names="$(PNR_FIGURE_NAMES)" ' \
 	  /^pnr: figure / { count[$$3]++; value[$$3] = $$4 }; \
 	  END { \
@@ -137,8 +142,10 @@ pnr-signoff: pnr-report
 	    if (!bad && value["setup_WC"] < 0) { print "pnr: " unit ": negative setup slack at WC"; bad = 1 }; \
 	    if (!bad && value["hold_BC"] < 0) { print "pnr: " unit ": negative hold slack at BC"; bad = 1 }; \
 	    print "pnr: " unit ": sign-off " (bad ? "failed" : "passed"); \
-	    exit bad }' $(PNR_FIGURES) | tee $(PNR_DIR)/signoff.txt; \
+	    exit bad }' $(PNR_FIGURES) | tee $(PNR_SIGNOFF); \
 	  exit $${PIPESTATUS[0]}
+
+PNR_SIGNOFF = $(PNR_DIR)/signoff.txt
 
 # Prove the routed netlist of a unit equal to its RTL
 PNR_EQUIV_DIR = $(SYN_DIR)/equiv_$(PNR_UNIT)
