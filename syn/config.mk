@@ -29,4 +29,7 @@ export PLACE_DENSITY = 0.60
 # second track, so pins take every track
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
+# Hold repair past the flow's buffer cap
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr_hold.tcl
+
 export NUM_CORES = 2
