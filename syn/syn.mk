@@ -42,7 +42,7 @@ SYN_PACKAGES := rtl/qz_pkg.sv rtl/qz_ecc_pkg.sv
 SYN_BUILDS := large small
 
 .PHONY: synth synth-check synth-unit synth-units $(addprefix synth-,$(SYN_BUILDS)) \
-        pnr pnr-check pnr-report pnr-signoff pnr-figures-check pnr-equiv pnr-unit pnr-units
+        pnr pnr-check pnr-report pnr-signoff pnr-figures-check pnr-equiv pnr-equiv-selftest pnr-unit pnr-units
 
 synth-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -175,3 +175,23 @@ pnr-units:
 	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
 	done; \
 	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }
+
+# Show that the equivalence check can fail: turn the first AND2 cell of the
+# routed netlist into an OR2 and expect a difference, not a pass or no answer
+PNR_MUTANT_DIR = $(SYN_DIR)/equiv_mutant_$(PNR_UNIT)
+
+pnr-equiv-selftest: pnr-check
+	@test -f $(PNR_DIR)/$(PNR_RESULTS)/6_final.v || \
+	  { echo "pnr: $(PNR_UNIT) is not routed, run make pnr PNR_UNIT=$(PNR_UNIT) PNR_TARGET=finish"; exit 1; }
+	@mkdir -p $(PNR_MUTANT_DIR)
+	@line=$$(grep -n -m1 '^ *AND2x[0-9]*_ASAP7_75t_R ' $(PNR_DIR)/$(PNR_RESULTS)/6_final.v | cut -d: -f1); \
+	  test -n "$$line" || { echo "pnr: no AND2 cell in the netlist of $(PNR_UNIT)"; exit 1; }; \
+	  sed "$${line}s/AND2x\([0-9]*\)_ASAP7_75t_R/OR2x\1_ASAP7_75t_R/" $(PNR_DIR)/$(PNR_RESULTS)/6_final.v \
+	    > $(PNR_MUTANT_DIR)/net.v; \
+	  echo "pnr: $(PNR_UNIT): line $$line of the routed netlist made an OR2"; \
+	  status=0; \
+	  $(call EQUIV_RUN,$(PNR_UNIT),$(SYN_DIR)/$(PNR_UNIT),$(PNR_MUTANT_DIR)/net.v,$(PNR_MUTANT_DIR)/work) \
+	    > $(PNR_MUTANT_DIR)/equiv.txt 2>&1 || status=$$?; \
+	  tail -n 1 $(PNR_MUTANT_DIR)/equiv.txt; \
+	  test $$status = 1 || { echo "pnr: $(PNR_UNIT): the changed netlist gave exit $$status, not a difference"; exit 1; }; \
+	  echo "pnr: $(PNR_UNIT): the changed netlist was found different"
