@@ -8,7 +8,16 @@ module fv_qz_sched
         rcd: 2, rp: 2, ras: 3, rc: 5, rtp: 1, wr: 3, rrd_s: 2, rrd_l: 2, faw: 5,
         ccd_s: 1, ccd_l: 2, ccd_l_wr: 3, wtr_s: 2, wtr_l: 3, rtw: 2, rtrs: 2,
         rfc: 5, rfcsb: 3, refsbrd: 2, xp: 2, xs: 4, cksre: 2, cpded: 1, wl: 2,
-        refi: 12, pd: 2}
+        refi: 12, pd: 2},
+    // T_RCD above T_RAS, the case of the livelock, and T_REFI beyond the depth
+    parameter timing_t PROGRESS_TIMING = '{
+        rcd: 5, rp: 2, ras: 2, rc: 4, rtp: 1, wr: 2, rrd_s: 2, rrd_l: 2, faw: 4,
+        ccd_s: 1, ccd_l: 2, ccd_l_wr: 2, wtr_s: 1, wtr_l: 2, rtw: 2, rtrs: 1,
+        rfc: 2, rfcsb: 2, refsbrd: 2, xp: 2, xs: 2, cksre: 2, cpded: 1, wl: 1,
+        refi: 1000, pd: 2},
+    // Requests served ahead of the watched one, and the age at which it is urgent
+    parameter int AHEAD = 0,
+    parameter int CAP = 2
 ) (
     input logic                           i_clk,
     input logic                           i_rst_n,
@@ -47,7 +56,13 @@ module fv_qz_sched
     input logic        [   NUM_RANKS-1:0] i_phy_rank_idle,
     input logic        [   NUM_RANKS-1:0] i_rq_rank_pending,
     input logic        [   NUM_RANKS-1:0] i_wq_rank_pending,
-    input logic                           i_rd_credit_ok
+    input logic                           i_rd_credit_ok,
+    // Watched request of the progress task, free but held from the first cycle
+    input logic                           i_watch_wq,
+    input logic                           i_watch_rmw,
+    input logic        [    WQ_IDX_W-1:0] i_watch_idx,
+    input dram_addr_t                     i_watch_addr,
+    input logic                           i_watch_arrive
 );
 
   logic o_running;
@@ -86,8 +101,89 @@ module fv_qz_sched
         addr.bank[BANK_W-1:1] == '0;
   endfunction
 
-  qz_sched #(.NUM_RANKS(NUM_RANKS)) u_dut (.*);
+`ifdef PROGRESS
+  // Tie off at the ports what the progress environment leaves out
+  // The solver reaches the bound only when the unused banks, requesters and
+  // timing values fold away as constants, not as assumptions.
+  col_cand_t rd_col_cand, wr_col_cand, rmw_col_cand;
+  row_cand_t rd_row_cand, wq_row_cand;
+  dram_addr_t watch_addr;
+  logic [WQ_IDX_W-1:0] watch_idx;
+  sched_cfg_t cfg;
 
+  function automatic dram_addr_t reach(input dram_addr_t addr);
+    dram_addr_t near;
+    near = '0;
+    near.row[0] = addr.row[0];
+    near.bg[0] = addr.bg[0];
+    near.bank[0] = addr.bank[0];
+    return near;
+  endfunction
+
+  always_comb begin
+    rd_col_cand = i_rd_col_cand;
+    wr_col_cand = i_wr_col_cand;
+    rmw_col_cand = i_rmw_col_cand;
+    rd_row_cand = i_rd_row_cand;
+    wq_row_cand = i_wq_row_cand;
+    rd_col_cand.addr = reach(i_rd_col_cand.addr);
+    wr_col_cand.addr = reach(i_wr_col_cand.addr);
+    rmw_col_cand.addr = reach(i_rmw_col_cand.addr);
+    rd_row_cand.addr = reach(i_rd_row_cand.addr);
+    wq_row_cand.addr = reach(i_wq_row_cand.addr);
+    rd_col_cand.idx = WQ_IDX_W'(i_rd_col_cand.idx[1:0]);
+    wr_col_cand.idx = WQ_IDX_W'(i_wr_col_cand.idx[1:0]);
+    rmw_col_cand.idx = WQ_IDX_W'(i_rmw_col_cand.idx[1:0]);
+    rd_row_cand.idx = WQ_IDX_W'(i_rd_row_cand.idx[1:0]);
+    wq_row_cand.idx = WQ_IDX_W'(i_wq_row_cand.idx[1:0]);
+    watch_addr = reach(i_watch_addr);
+    watch_idx = WQ_IDX_W'(i_watch_idx[1:0]);
+    cfg = '0;
+    cfg.wm_high = i_cfg.wm_high;
+    cfg.wm_low = i_cfg.wm_low;
+    cfg.starve_cap = CAP_W'(CAP);
+    cfg.write_age_cap = CAP_W'(CAP);
+    cfg.ref_postpone = POSTPONE_W'(1);
+    cfg.ref_pullin = POSTPONE_W'(1);
+  end
+
+  qz_sched #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_dut (
+      .*,
+      .i_timing         (PROGRESS_TIMING),
+      .i_cfg            (cfg),
+      .i_enable         (1'b1),
+      .i_start_mode     (START_INIT),
+      .i_awake_ranks    ('1),
+      .i_phy_init_done  (1'b1),
+      .i_rd_col_cand    (rd_col_cand),
+      .i_rd_row_cand    (rd_row_cand),
+      .i_wr_col_cand    (wr_col_cand),
+      .i_rmw_col_cand   (rmw_col_cand),
+      .i_wq_row_cand    (wq_row_cand),
+      .i_rq_rank_pending('1),
+      .i_wq_rank_pending('1),
+      .i_rh_row         ('0),
+      .i_rh_act_block   ('0),
+      .i_rh_mitig_only  (1'b0),
+      .i_rh_ready       (1'b1),
+      .i_rec_row        ('0),
+      .i_rec_col        ('0),
+      .i_rec_hold       ('0),
+      .i_blk            ('0),
+      .i_scrub_row      ('0),
+      .i_scrub_col      ('0),
+      .i_drain          (1'b0),
+      .i_drain_idle     (1'b0),
+      .i_pd_idle        (PD_IDLE_W'(6)),
+      .i_rd_credit_ok   (1'b1)
+  );
+`else
+  qz_sched #(.NUM_RANKS(NUM_RANKS)) u_dut (.*);
+`endif
+
+`ifndef PROGRESS
   qz_sched_check #(
       .NUM_RANKS(NUM_RANKS)
   ) u_check (
@@ -99,6 +195,7 @@ module fv_qz_sched
       .i_row_issue (o_row_issue),
       .i_col_issue (o_col_issue)
   );
+`endif
 
   // Hold the settings of the first cycle
   always_ff @(posedge i_clk) begin
@@ -131,5 +228,320 @@ module fv_qz_sched
     assume (in_reach(i_scrub_row.addr) && in_reach(i_scrub_col.addr));
     assume (!i_drain_idle || i_drain);
   end
+
+`ifdef PROGRESS
+  // Progress of one watched request
+  // The watched request is the oldest of the subchannel. It arrives once, in
+  // a cycle of the running controller, and waits until its column command.
+  // The queues form a candidate from the look-ahead vectors of the cycle
+  // before, as the real queues do, and offer the watched request whenever its
+  // command is allowed there. A cycle is counted as the specification counts
+  // it, and the harness counts from the request's arrival, so the wait for
+  // its bank before its ACT is included.
+  localparam int COUNT_W = 10;
+
+  function automatic int longest_timing(input timing_t t);
+    int value;
+    value = 0;
+    for (int k = 0; k < 25; k++) begin
+      logic [TIMING_W-1:0] field;
+      case (k)
+        0: field = t.rcd;
+        1: field = t.rp;
+        2: field = t.ras;
+        3: field = t.rc;
+        4: field = t.rtp;
+        5: field = t.wr;
+        6: field = t.rrd_s;
+        7: field = t.rrd_l;
+        8: field = t.faw;
+        9: field = t.ccd_s;
+        10: field = t.ccd_l;
+        11: field = t.ccd_l_wr;
+        12: field = t.wtr_s;
+        13: field = t.wtr_l;
+        14: field = t.rtw;
+        15: field = t.rtrs;
+        16: field = t.rfc;
+        17: field = t.rfcsb;
+        18: field = t.refsbrd;
+        19: field = t.xp;
+        20: field = t.xs;
+        21: field = t.cksre;
+        22: field = t.cpded;
+        23: field = t.wl;
+        default: field = t.pd;
+      endcase
+      if (int'(field) > value) value = int'(field);
+    end
+    return value;
+  endfunction
+
+  localparam int T_MAX = longest_timing(PROGRESS_TIMING);
+  localparam int BOUND = (AHEAD + 1) * (6 * T_MAX + 16) + CAP;
+
+  logic watch_wq_r;
+  logic watch_rmw_r;
+  logic [WQ_IDX_W-1:0] watch_idx_r;
+  dram_addr_t watch_addr_r;
+  bank_idx_t watch_bank;
+  logic arrived_r;
+  logic done_r;
+  logic waiting;
+  logic done_now;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] age_r;
+  logic [COUNT_W-1:0] served_r;
+  logic counted;
+  logic urgent;
+  logic present;
+
+  // Hold the watched request's name from the first cycle
+  always_ff @(posedge i_clk) begin
+    watch_wq_r <= i_watch_wq;
+    watch_rmw_r <= i_watch_rmw;
+    watch_idx_r <= watch_idx;
+    watch_addr_r <= watch_addr;
+  end
+
+  assign watch_bank = {watch_addr.rank, watch_addr.bg, watch_addr.bank};
+  assign waiting = arrived_r && !done_r;
+  assign urgent = age_r >= COUNT_W'(CAP);
+  assign present = waiting || done_r;
+
+  // Find the watched request's column take
+  always_comb begin
+    if (!i_watch_wq) done_now = o_rd_col_take && rd_col_cand.idx == watch_idx;
+    else if (i_watch_rmw) done_now = o_rmw_col_take && rmw_col_cand.idx == watch_idx;
+    else done_now = o_wr_col_take && wr_col_cand.idx == watch_idx;
+    done_now = done_now && waiting;
+  end
+
+  // Count the cycles in which the request could issue and nothing else does
+  assign counted = waiting && !o_col_issue.valid &&
+      (i_watch_wq ? (o_write_mode || rmw_col_cand.valid) : !o_write_mode);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      arrived_r <= 1'b0;
+      done_r <= 1'b0;
+      count_r <= '0;
+      age_r <= '0;
+      served_r <= '0;
+    end else begin
+      if (i_watch_arrive) arrived_r <= 1'b1;
+      if (done_now) done_r <= 1'b1;
+      if (counted && count_r != '1) count_r <= count_r + 1'b1;
+      if (waiting && age_r != '1) age_r <= age_r + 1'b1;
+      if (waiting && o_col_issue.valid && !done_now && served_r != '1) served_r <= served_r + 1'b1;
+    end
+  end
+
+  // Keep the look-ahead of the cycle before, from which the queues pick
+  bank_state_t [NUM_BANK_IDX-1:0] bank_state_r;
+  logic [NUM_BANK_IDX-1:0] can_act_r;
+  logic [NUM_BANK_IDX-1:0] can_pre_r;
+  logic [NUM_BANK_IDX-1:0] can_rd_r;
+  logic [NUM_BANK_IDX-1:0] can_wr_r;
+  logic [NUM_BANK_IDX-1:0] has_hit_r;
+  logic bcast_valid_r;
+  row_issue_t bcast_r;
+  logic running_r;
+  logic waiting_r;
+  col_cand_t rd_col_r, wr_col_r, rmw_col_r;
+  row_cand_t rd_row_r, wq_row_r;
+  logic rd_col_take_r, wr_col_take_r, rmw_col_take_r, rd_row_take_r, wq_row_take_r;
+
+  always_ff @(posedge i_clk) begin
+    bank_state_r <= o_bank_state;
+    can_act_r <= o_can_act;
+    can_pre_r <= o_can_pre;
+    can_rd_r <= o_can_rd;
+    can_wr_r <= o_can_wr;
+    has_hit_r <= o_bank_has_hit;
+    bcast_valid_r <= o_row_bcast_valid;
+    bcast_r <= o_row_bcast;
+    running_r <= o_running && i_rst_n;
+    waiting_r <= waiting && !done_now && i_rst_n;
+    rd_col_r <= rd_col_cand;
+    wr_col_r <= wr_col_cand;
+    rmw_col_r <= rmw_col_cand;
+    rd_row_r <= rd_row_cand;
+    wq_row_r <= wq_row_cand;
+    rd_col_take_r <= o_rd_col_take;
+    wr_col_take_r <= o_wr_col_take;
+    rmw_col_take_r <= o_rmw_col_take;
+    rd_row_take_r <= o_rd_row_take;
+    wq_row_take_r <= o_wq_row_take;
+  end
+
+  function automatic bank_idx_t bank_of(input dram_addr_t addr);
+    return {addr.rank, addr.bg, addr.bank};
+  endfunction
+
+  function automatic logic open_on(input dram_addr_t addr);
+    return bank_state_r[bank_of(addr)].open && bank_state_r[bank_of(addr)].row == addr.row;
+  endfunction
+
+  // A broadcast of the cycle before that names the candidate's bank
+  function automatic logic named(input dram_addr_t addr);
+    return bcast_valid_r && bcast_r.rank == addr.rank &&
+        (bcast_r.cmd inside {ROW_PREAB, ROW_REFAB, ROW_SRE, ROW_PDE, ROW_SRX, ROW_PDX} ||
+         (bcast_r.bank == addr.bank &&
+          (bcast_r.cmd inside {ROW_PRESB, ROW_REFSB} || bcast_r.bg == addr.bg)));
+  endfunction
+
+  function automatic logic col_legal(input col_cand_t cand, input logic [NUM_BANK_IDX-1:0] can);
+    return open_on(cand.addr) && can[bank_of(cand.addr)];
+  endfunction
+
+  function automatic logic row_legal(input row_cand_t cand);
+    bank_idx_t bank;
+    bank = bank_of(cand.addr);
+    if (cand.cmd == ROW_ACT) return !bank_state_r[bank].open && can_act_r[bank];
+    return cand.cmd == ROW_PRE && bank_state_r[bank].open &&
+        bank_state_r[bank].row != cand.addr.row && can_pre_r[bank] &&
+        (!has_hit_r[bank] || cand.urgent);
+  endfunction
+
+  function automatic logic col_new(input col_cand_t cand, input col_cand_t last, input logic taken);
+    return cand.valid && (!last.valid || taken || cand != last);
+  endfunction
+
+  function automatic logic row_new(input row_cand_t cand, input row_cand_t last, input logic taken);
+    return cand.valid && (!last.valid || taken || cand != last);
+  endfunction
+
+  function automatic logic col_kept(input col_cand_t last, input logic taken);
+    return running_r && last.valid && !taken && !named(last.addr) && open_on(last.addr);
+  endfunction
+
+  function automatic logic row_kept(input row_cand_t last, input logic taken);
+    return running_r && last.valid && !taken && !named(last.addr);
+  endfunction
+
+  function automatic logic is_watch_col(input col_cand_t cand);
+    return cand.valid && cand.idx == watch_idx_r && cand.addr == watch_addr_r;
+  endfunction
+
+  function automatic logic is_watch_row(input row_cand_t cand, input row_cmd_e cmd);
+    return cand.valid && cand.cmd == cmd && cand.idx == watch_idx_r && cand.addr == watch_addr_r;
+  endfunction
+
+  // Find the commands of the watched request that the look-ahead allowed
+  logic col_due;
+  logic act_due;
+  logic pre_due;
+  col_cand_t watch_col_r;
+  row_cand_t watch_row_r;
+  logic [NUM_BANK_IDX-1:0] watch_can;
+  bank_idx_t bank_r;
+
+  always_comb begin
+    bank_r = {watch_addr_r.rank, watch_addr_r.bg, watch_addr_r.bank};
+    watch_can = !watch_wq_r ? can_rd_r : (watch_rmw_r ? can_rd_r : can_wr_r);
+    if (!watch_wq_r) begin
+      watch_col_r = rd_col_r;
+      watch_row_r = rd_row_r;
+    end else begin
+      watch_col_r = watch_rmw_r ? rmw_col_r : wr_col_r;
+      watch_row_r = wq_row_r;
+    end
+    col_due = waiting_r && open_on(watch_addr_r) && watch_can[bank_r] && !is_watch_col(watch_col_r);
+    act_due = waiting_r && !bank_state_r[bank_r].open && can_act_r[bank_r] &&
+        !is_watch_row(watch_row_r, ROW_ACT);
+    pre_due = waiting_r && bank_state_r[bank_r].open && bank_state_r[bank_r].row != watch_addr_r.row &&
+        can_pre_r[bank_r] && (!has_hit_r[bank_r] || urgent) && !is_watch_row(watch_row_r, ROW_PRE);
+  end
+
+  always_comb begin
+    if (!init_r) begin
+      // The watched request keeps its name and arrives once while running
+      assume (i_watch_wq == watch_wq_r && i_watch_rmw == watch_rmw_r);
+      assume (watch_idx == watch_idx_r && watch_addr == watch_addr_r);
+      assume (!i_watch_arrive || (o_running && !arrived_r));
+
+      // Keep candidates until taken or until a broadcast names their bank
+      if (col_kept(rd_col_r, rd_col_take_r)) assume (rd_col_cand.valid);
+      if (col_kept(wr_col_r, wr_col_take_r)) assume (wr_col_cand.valid);
+      if (col_kept(rmw_col_r, rmw_col_take_r)) assume (rmw_col_cand.valid);
+      if (row_kept(rd_row_r, rd_row_take_r)) assume (rd_row_cand.valid);
+      if (row_kept(wq_row_r, wq_row_take_r)) assume (wq_row_cand.valid);
+
+      // Form new candidates from the look-ahead of the cycle before
+      if (col_new(rd_col_cand, rd_col_r, rd_col_take_r)) assume (col_legal(rd_col_cand, can_rd_r));
+      if (col_new(wr_col_cand, wr_col_r, wr_col_take_r)) assume (col_legal(wr_col_cand, can_wr_r));
+      if (col_new(rmw_col_cand, rmw_col_r, rmw_col_take_r)) assume (col_legal(rmw_col_cand, can_rd_r));
+      if (row_new(rd_row_cand, rd_row_r, rd_row_take_r)) assume (row_legal(rd_row_cand));
+      if (row_new(wq_row_cand, wq_row_r, wq_row_take_r)) assume (row_legal(wq_row_cand));
+
+      // The watched request's entry index names only that request
+      if (!i_watch_wq) begin
+        assume (!(rd_col_cand.valid && rd_col_cand.idx == watch_idx) ||
+                (present && rd_col_cand.addr == watch_addr));
+        assume (!(rd_row_cand.valid && rd_row_cand.idx == watch_idx) ||
+                (present && rd_row_cand.addr == watch_addr));
+      end else begin
+        assume (!(wq_row_cand.valid && wq_row_cand.idx == watch_idx) ||
+                (present && wq_row_cand.addr == watch_addr));
+        if (i_watch_rmw) begin
+          assume (!(rmw_col_cand.valid && rmw_col_cand.idx == watch_idx) ||
+                  (present && rmw_col_cand.addr == watch_addr));
+          assume (!(wr_col_cand.valid && wr_col_cand.idx == watch_idx));
+        end else begin
+          assume (!(wr_col_cand.valid && wr_col_cand.idx == watch_idx) ||
+                  (present && wr_col_cand.addr == watch_addr));
+          assume (!(rmw_col_cand.valid && rmw_col_cand.idx == watch_idx));
+        end
+      end
+
+      // Offer the oldest request whenever the look-ahead allows its command
+      if (col_due) begin
+        if (!i_watch_wq) assume (is_watch_col(rd_col_cand));
+        else if (i_watch_rmw) assume (is_watch_col(rmw_col_cand));
+        else assume (is_watch_col(wr_col_cand));
+      end
+      if (act_due || pre_due) begin
+        if (!i_watch_wq) assume (is_watch_row(rd_row_cand, act_due ? ROW_ACT : ROW_PRE));
+        else assume (is_watch_row(wq_row_cand, act_due ? ROW_ACT : ROW_PRE));
+      end
+
+      // Mark the oldest request urgent and its queue pressing once it has
+      // waited the cap
+      if (waiting && urgent) begin
+        if (!i_watch_wq) begin
+          assume (i_rq_starved);
+          assume (!is_watch_col(rd_col_cand) || rd_col_cand.urgent);
+          assume (!(rd_row_cand.valid && rd_row_cand.idx == watch_idx) || rd_row_cand.urgent);
+        end else begin
+          assume (i_wq_aged && !i_rq_starved);
+          assume (!(wq_row_cand.valid && wq_row_cand.idx == watch_idx) || wq_row_cand.urgent);
+        end
+      end
+
+      // Show the request's row hit while its row is open
+      if (waiting && o_bank_state[watch_bank].open && o_bank_state[watch_bank].row == watch_addr.row) begin
+        if (!i_watch_wq) assume (i_rq_hit_any[watch_bank]);
+        else assume (i_wq_hit_any[watch_bank]);
+      end
+
+      // Serve no more than AHEAD other requests while it waits
+      if ((waiting || i_watch_arrive) && served_r >= COUNT_W'(AHEAD)) begin
+        if (!(!i_watch_wq && is_watch_col(rd_col_cand))) assume (!rd_col_cand.valid);
+        if (!(i_watch_wq && !i_watch_rmw && is_watch_col(wr_col_cand))) assume (!wr_col_cand.valid);
+        if (!(i_watch_wq && i_watch_rmw && is_watch_col(rmw_col_cand))) assume (!rmw_col_cand.valid);
+      end
+    end
+  end
+
+  // Check the wait against the bound at the harness's queue sizes
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && !init_r) begin
+      assert (!waiting || count_r <= COUNT_W'(BOUND));
+      cover (waiting && count_r == COUNT_W'(BOUND / 2));
+      cover (done_now && count_r >= COUNT_W'(BOUND / 4));
+    end
+  end
+`endif
 
 endmodule

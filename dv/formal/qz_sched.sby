@@ -1,22 +1,26 @@
 [tasks]
-# The task progress, for the bounded progress of the livelock fix, is added
-# with that fix
 cover
 bmc
 long
+progress watch
+progress_cover watch
 
 [options]
 ~cover: mode bmc
 cover: mode cover
+progress_cover: mode cover
 bmc: depth 12
 cover: depth 12
 long: depth 20
+progress: depth 48
+progress_cover: depth 48
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --unroll-limit=100000 qz_pkg.sv qz_rank_timing.sv qz_bank_timing.sv qz_refresh.sv qz_power.sv qz_sched_arb.sv qz_sched.sv qz_sched_check.sv fv_qz_sched.sv --top fv_qz_sched
+~watch: read_slang -D SYNTHESIS -D FORMAL --unroll-limit=100000 qz_pkg.sv qz_rank_timing.sv qz_bank_timing.sv qz_refresh.sv qz_power.sv qz_sched_arb.sv qz_sched.sv qz_sched_check.sv fv_qz_sched.sv --top fv_qz_sched
+watch: read_slang -D FORMAL -D PROGRESS --unroll-limit=100000 qz_pkg.sv qz_rank_timing.sv qz_bank_timing.sv qz_refresh.sv qz_power.sv qz_sched_arb.sv qz_sched.sv qz_sched_check.sv fv_qz_sched.sv --top fv_qz_sched
 prep -top fv_qz_sched
 
 [files]
