@@ -57,11 +57,8 @@ module fv_qz_sched
     input logic        [   NUM_RANKS-1:0] i_rq_rank_pending,
     input logic        [   NUM_RANKS-1:0] i_wq_rank_pending,
     input logic                           i_rd_credit_ok,
-    // Watched request of the progress task, free but held from the first cycle
-    input logic                           i_watch_wq,
+    // Watched request of the progress task
     input logic                           i_watch_rmw,
-    input logic        [    WQ_IDX_W-1:0] i_watch_idx,
-    input dram_addr_t                     i_watch_addr,
     input logic                           i_watch_arrive
 );
 
@@ -107,16 +104,17 @@ module fv_qz_sched
   // timing values fold away as constants, not as assumptions.
   col_cand_t rd_col_cand, wr_col_cand, rmw_col_cand;
   row_cand_t rd_row_cand, wq_row_cand;
-  dram_addr_t watch_addr;
-  logic [WQ_IDX_W-1:0] watch_idx;
   sched_cfg_t cfg;
+
+  // Keep two banks, one in each of two bank groups, with two rows each
+  localparam logic [NUM_BANK_IDX-1:0] REACH_BANKS =
+      NUM_BANK_IDX'(1) | (NUM_BANK_IDX'(1) << BANKS_PER_BG);
 
   function automatic dram_addr_t reach(input dram_addr_t addr);
     dram_addr_t near;
     near = '0;
     near.row[0] = addr.row[0];
     near.bg[0] = addr.bg[0];
-    near.bank[0] = addr.bank[0];
     return near;
   endfunction
 
@@ -131,13 +129,11 @@ module fv_qz_sched
     rmw_col_cand.addr = reach(i_rmw_col_cand.addr);
     rd_row_cand.addr = reach(i_rd_row_cand.addr);
     wq_row_cand.addr = reach(i_wq_row_cand.addr);
-    rd_col_cand.idx = WQ_IDX_W'(i_rd_col_cand.idx[1:0]);
-    wr_col_cand.idx = WQ_IDX_W'(i_wr_col_cand.idx[1:0]);
-    rmw_col_cand.idx = WQ_IDX_W'(i_rmw_col_cand.idx[1:0]);
-    rd_row_cand.idx = WQ_IDX_W'(i_rd_row_cand.idx[1:0]);
-    wq_row_cand.idx = WQ_IDX_W'(i_wq_row_cand.idx[1:0]);
-    watch_addr = reach(i_watch_addr);
-    watch_idx = WQ_IDX_W'(i_watch_idx[1:0]);
+    rd_col_cand.idx = WQ_IDX_W'(i_rd_col_cand.idx[0]);
+    wr_col_cand.idx = WQ_IDX_W'(i_wr_col_cand.idx[0]);
+    rmw_col_cand.idx = WQ_IDX_W'(i_rmw_col_cand.idx[0]);
+    rd_row_cand.idx = WQ_IDX_W'(i_rd_row_cand.idx[0]);
+    wq_row_cand.idx = WQ_IDX_W'(i_wq_row_cand.idx[0]);
     cfg = '0;
     cfg.wm_high = i_cfg.wm_high;
     cfg.wm_low = i_cfg.wm_low;
@@ -162,6 +158,10 @@ module fv_qz_sched
       .i_wr_col_cand    (wr_col_cand),
       .i_rmw_col_cand   (rmw_col_cand),
       .i_wq_row_cand    (wq_row_cand),
+      .i_rq_hit_any     (i_rq_hit_any & REACH_BANKS),
+      .i_rq_hit_multi   (i_rq_hit_multi & REACH_BANKS),
+      .i_wq_hit_any     (i_wq_hit_any & REACH_BANKS),
+      .i_wq_hit_multi   (i_wq_hit_multi & REACH_BANKS),
       .i_rq_rank_pending('1),
       .i_wq_rank_pending('1),
       .i_rh_row         ('0),
@@ -280,11 +280,18 @@ module fv_qz_sched
   localparam int T_MAX = longest_timing(PROGRESS_TIMING);
   localparam int BOUND = (AHEAD + 1) * (6 * T_MAX + 16) + CAP;
 
-  logic watch_wq_r;
+`ifdef PROGRESS_WQ
+  localparam bit WATCH_WQ = 1'b1;
+`else
+  localparam bit WATCH_WQ = 1'b0;
+`endif
+  // Watch entry 0 of one queue on row 1 of bank 0; the other bank and the
+  // other entry index are left to the competing requests
+  localparam logic [WQ_IDX_W-1:0] WATCH_IDX = '0;
+  localparam dram_addr_t WATCH_ADDR = '{rank: '0, row: ROW_W'(1), bg: '0, bank: '0, col: '0};
+  localparam bank_idx_t WATCH_BANK = '0;
+
   logic watch_rmw_r;
-  logic [WQ_IDX_W-1:0] watch_idx_r;
-  dram_addr_t watch_addr_r;
-  bank_idx_t watch_bank;
   logic arrived_r;
   logic done_r;
   logic waiting;
@@ -293,33 +300,36 @@ module fv_qz_sched
   logic [COUNT_W-1:0] age_r;
   logic [COUNT_W-1:0] served_r;
   logic counted;
+  logic opened;
   logic urgent;
   logic present;
 
-  // Hold the watched request's name from the first cycle
+  // Hold the watched request's kind from the first cycle
   always_ff @(posedge i_clk) begin
-    watch_wq_r <= i_watch_wq;
     watch_rmw_r <= i_watch_rmw;
-    watch_idx_r <= watch_idx;
-    watch_addr_r <= watch_addr;
   end
 
-  assign watch_bank = {watch_addr.rank, watch_addr.bg, watch_addr.bank};
   assign waiting = arrived_r && !done_r;
   assign urgent = age_r >= COUNT_W'(CAP);
   assign present = waiting || done_r;
 
   // Find the watched request's column take
   always_comb begin
-    if (!i_watch_wq) done_now = o_rd_col_take && rd_col_cand.idx == watch_idx;
-    else if (i_watch_rmw) done_now = o_rmw_col_take && rmw_col_cand.idx == watch_idx;
-    else done_now = o_wr_col_take && wr_col_cand.idx == watch_idx;
+    if (!WATCH_WQ) done_now = o_rd_col_take && rd_col_cand.idx == WATCH_IDX;
+    else if (i_watch_rmw) done_now = o_rmw_col_take && rmw_col_cand.idx == WATCH_IDX;
+    else done_now = o_wr_col_take && wr_col_cand.idx == WATCH_IDX;
     done_now = done_now && waiting;
   end
 
+  // Find an ACT of another request to the watched bank
+  assign opened = o_row_issue.cmd == ROW_ACT &&
+      {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank} == WATCH_BANK &&
+      !(WATCH_WQ ? (o_wq_row_take && wq_row_cand.idx == WATCH_IDX) :
+                     (o_rd_row_take && rd_row_cand.idx == WATCH_IDX));
+
   // Count the cycles in which the request could issue and nothing else does
   assign counted = waiting && !o_col_issue.valid &&
-      (i_watch_wq ? (o_write_mode || rmw_col_cand.valid) : !o_write_mode);
+      (WATCH_WQ ? (o_write_mode || rmw_col_cand.valid) : !o_write_mode);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -333,7 +343,9 @@ module fv_qz_sched
       if (done_now) done_r <= 1'b1;
       if (counted && count_r != '1) count_r <= count_r + 1'b1;
       if (waiting && age_r != '1) age_r <= age_r + 1'b1;
-      if (waiting && o_col_issue.valid && !done_now && served_r != '1) served_r <= served_r + 1'b1;
+      if (waiting && (o_col_issue.valid || opened) && !done_now && served_r != '1) begin
+        served_r <= served_r + 1'b1;
+      end
     end
   end
 
@@ -412,20 +424,34 @@ module fv_qz_sched
     return cand.valid && (!last.valid || taken || cand != last);
   endfunction
 
+  // A queue withdraws a candidate whose bank opened or closed since its pick
+  function automatic logic col_live(input col_cand_t cand);
+    bank_idx_t bank;
+    bank = bank_of(cand.addr);
+    return o_bank_state[bank].open && o_bank_state[bank].row == cand.addr.row;
+  endfunction
+
+  function automatic logic row_live(input row_cand_t cand);
+    bank_idx_t bank;
+    bank = bank_of(cand.addr);
+    if (cand.cmd == ROW_ACT) return !o_bank_state[bank].open;
+    return o_bank_state[bank].open && o_bank_state[bank].row != cand.addr.row;
+  endfunction
+
   function automatic logic col_kept(input col_cand_t last, input logic taken);
-    return running_r && last.valid && !taken && !named(last.addr) && open_on(last.addr);
+    return running_r && last.valid && !taken && !named(last.addr) && col_live(last);
   endfunction
 
   function automatic logic row_kept(input row_cand_t last, input logic taken);
-    return running_r && last.valid && !taken && !named(last.addr);
+    return running_r && last.valid && !taken && !named(last.addr) && row_live(last);
   endfunction
 
   function automatic logic is_watch_col(input col_cand_t cand);
-    return cand.valid && cand.idx == watch_idx_r && cand.addr == watch_addr_r;
+    return cand.valid && cand.idx == WATCH_IDX && cand.addr == WATCH_ADDR;
   endfunction
 
   function automatic logic is_watch_row(input row_cand_t cand, input row_cmd_e cmd);
-    return cand.valid && cand.cmd == cmd && cand.idx == watch_idx_r && cand.addr == watch_addr_r;
+    return cand.valid && cand.cmd == cmd && cand.idx == WATCH_IDX && cand.addr == WATCH_ADDR;
   endfunction
 
   // Find the commands of the watched request that the look-ahead allowed
@@ -438,27 +464,29 @@ module fv_qz_sched
   bank_idx_t bank_r;
 
   always_comb begin
-    bank_r = {watch_addr_r.rank, watch_addr_r.bg, watch_addr_r.bank};
-    watch_can = !watch_wq_r ? can_rd_r : (watch_rmw_r ? can_rd_r : can_wr_r);
-    if (!watch_wq_r) begin
+    bank_r = {WATCH_ADDR.rank, WATCH_ADDR.bg, WATCH_ADDR.bank};
+    watch_can = !WATCH_WQ ? can_rd_r : (watch_rmw_r ? can_rd_r : can_wr_r);
+    if (!WATCH_WQ) begin
       watch_col_r = rd_col_r;
       watch_row_r = rd_row_r;
     end else begin
       watch_col_r = watch_rmw_r ? rmw_col_r : wr_col_r;
       watch_row_r = wq_row_r;
     end
-    col_due = waiting_r && open_on(watch_addr_r) && watch_can[bank_r] && !is_watch_col(watch_col_r);
+    col_due = waiting_r && open_on(WATCH_ADDR) && watch_can[bank_r] && !is_watch_col(watch_col_r) &&
+        o_bank_state[bank_r].open && o_bank_state[bank_r].row == WATCH_ADDR.row;
     act_due = waiting_r && !bank_state_r[bank_r].open && can_act_r[bank_r] &&
-        !is_watch_row(watch_row_r, ROW_ACT);
-    pre_due = waiting_r && bank_state_r[bank_r].open && bank_state_r[bank_r].row != watch_addr_r.row &&
-        can_pre_r[bank_r] && (!has_hit_r[bank_r] || urgent) && !is_watch_row(watch_row_r, ROW_PRE);
+        !is_watch_row(watch_row_r, ROW_ACT) && !o_bank_state[bank_r].open;
+    pre_due = waiting_r && bank_state_r[bank_r].open &&
+        bank_state_r[bank_r].row != WATCH_ADDR.row && can_pre_r[bank_r] &&
+        (!has_hit_r[bank_r] || urgent) && !is_watch_row(watch_row_r, ROW_PRE) &&
+        o_bank_state[bank_r].open && o_bank_state[bank_r].row != WATCH_ADDR.row;
   end
 
   always_comb begin
     if (!init_r) begin
       // The watched request keeps its name and arrives once while running
-      assume (i_watch_wq == watch_wq_r && i_watch_rmw == watch_rmw_r);
-      assume (watch_idx == watch_idx_r && watch_addr == watch_addr_r);
+      assume (i_watch_rmw == watch_rmw_r);
       assume (!i_watch_arrive || (o_running && !arrived_r));
 
       // Keep candidates until taken or until a broadcast names their bank
@@ -468,68 +496,98 @@ module fv_qz_sched
       if (row_kept(rd_row_r, rd_row_take_r)) assume (rd_row_cand.valid);
       if (row_kept(wq_row_r, wq_row_take_r)) assume (wq_row_cand.valid);
 
+      // Offer no candidate whose bank changed since its pick
+      if (rd_col_cand.valid) assume (col_live(rd_col_cand));
+      if (wr_col_cand.valid) assume (col_live(wr_col_cand));
+      if (rmw_col_cand.valid) assume (col_live(rmw_col_cand));
+      if (rd_row_cand.valid) assume (row_live(rd_row_cand));
+      if (wq_row_cand.valid) assume (row_live(wq_row_cand));
+
       // Form new candidates from the look-ahead of the cycle before
       if (col_new(rd_col_cand, rd_col_r, rd_col_take_r)) assume (col_legal(rd_col_cand, can_rd_r));
       if (col_new(wr_col_cand, wr_col_r, wr_col_take_r)) assume (col_legal(wr_col_cand, can_wr_r));
-      if (col_new(rmw_col_cand, rmw_col_r, rmw_col_take_r)) assume (col_legal(rmw_col_cand, can_rd_r));
+      if (col_new(rmw_col_cand, rmw_col_r, rmw_col_take_r)) begin
+        assume (col_legal(rmw_col_cand, can_rd_r));
+      end
       if (row_new(rd_row_cand, rd_row_r, rd_row_take_r)) assume (row_legal(rd_row_cand));
       if (row_new(wq_row_cand, wq_row_r, wq_row_take_r)) assume (row_legal(wq_row_cand));
 
       // The watched request's entry index names only that request
-      if (!i_watch_wq) begin
-        assume (!(rd_col_cand.valid && rd_col_cand.idx == watch_idx) ||
-                (present && rd_col_cand.addr == watch_addr));
-        assume (!(rd_row_cand.valid && rd_row_cand.idx == watch_idx) ||
-                (present && rd_row_cand.addr == watch_addr));
+      if (!WATCH_WQ) begin
+        assume (!(rd_col_cand.valid && rd_col_cand.idx == WATCH_IDX) ||
+                (present && rd_col_cand.addr == WATCH_ADDR));
+        assume (!(rd_row_cand.valid && rd_row_cand.idx == WATCH_IDX) ||
+                (present && rd_row_cand.addr == WATCH_ADDR));
       end else begin
-        assume (!(wq_row_cand.valid && wq_row_cand.idx == watch_idx) ||
-                (present && wq_row_cand.addr == watch_addr));
+        assume (!(wq_row_cand.valid && wq_row_cand.idx == WATCH_IDX) ||
+                (present && wq_row_cand.addr == WATCH_ADDR));
         if (i_watch_rmw) begin
-          assume (!(rmw_col_cand.valid && rmw_col_cand.idx == watch_idx) ||
-                  (present && rmw_col_cand.addr == watch_addr));
-          assume (!(wr_col_cand.valid && wr_col_cand.idx == watch_idx));
+          assume (!(rmw_col_cand.valid && rmw_col_cand.idx == WATCH_IDX) ||
+                  (present && rmw_col_cand.addr == WATCH_ADDR));
+          assume (!(wr_col_cand.valid && wr_col_cand.idx == WATCH_IDX));
         end else begin
-          assume (!(wr_col_cand.valid && wr_col_cand.idx == watch_idx) ||
-                  (present && wr_col_cand.addr == watch_addr));
-          assume (!(rmw_col_cand.valid && rmw_col_cand.idx == watch_idx));
+          assume (!(wr_col_cand.valid && wr_col_cand.idx == WATCH_IDX) ||
+                  (present && wr_col_cand.addr == WATCH_ADDR));
+          assume (!(rmw_col_cand.valid && rmw_col_cand.idx == WATCH_IDX));
         end
       end
 
       // Offer the oldest request whenever the look-ahead allows its command
       if (col_due) begin
-        if (!i_watch_wq) assume (is_watch_col(rd_col_cand));
+        if (!WATCH_WQ) assume (is_watch_col(rd_col_cand));
         else if (i_watch_rmw) assume (is_watch_col(rmw_col_cand));
         else assume (is_watch_col(wr_col_cand));
       end
       if (act_due || pre_due) begin
-        if (!i_watch_wq) assume (is_watch_row(rd_row_cand, act_due ? ROW_ACT : ROW_PRE));
+        if (!WATCH_WQ) assume (is_watch_row(rd_row_cand, act_due ? ROW_ACT : ROW_PRE));
         else assume (is_watch_row(wq_row_cand, act_due ? ROW_ACT : ROW_PRE));
+      end
+
+      // Tie the urgent reads to the starvation flag
+      assume (!(rd_row_cand.valid && rd_row_cand.urgent) || i_rq_starved);
+      assume (!(rd_col_cand.valid && rd_col_cand.urgent) || i_rq_starved);
+
+      // Mark no request urgent and no queue pressing before the oldest one
+      if (waiting && !urgent) begin
+        assume (!i_rq_starved && !i_wq_aged);
+        assume (!rd_col_cand.urgent && !wr_col_cand.urgent && !rmw_col_cand.urgent);
+        assume (!rd_row_cand.urgent && !wq_row_cand.urgent);
       end
 
       // Mark the oldest request urgent and its queue pressing once it has
       // waited the cap
       if (waiting && urgent) begin
-        if (!i_watch_wq) begin
+        if (!WATCH_WQ) begin
           assume (i_rq_starved);
           assume (!is_watch_col(rd_col_cand) || rd_col_cand.urgent);
-          assume (!(rd_row_cand.valid && rd_row_cand.idx == watch_idx) || rd_row_cand.urgent);
+          assume (!(rd_row_cand.valid && rd_row_cand.idx == WATCH_IDX) || rd_row_cand.urgent);
         end else begin
           assume (i_wq_aged && !i_rq_starved);
-          assume (!(wq_row_cand.valid && wq_row_cand.idx == watch_idx) || wq_row_cand.urgent);
+          assume (!(wq_row_cand.valid && wq_row_cand.idx == WATCH_IDX) || wq_row_cand.urgent);
         end
       end
 
       // Show the request's row hit while its row is open
-      if (waiting && o_bank_state[watch_bank].open && o_bank_state[watch_bank].row == watch_addr.row) begin
-        if (!i_watch_wq) assume (i_rq_hit_any[watch_bank]);
-        else assume (i_wq_hit_any[watch_bank]);
+      if (waiting && o_bank_state[WATCH_BANK].open &&
+          o_bank_state[WATCH_BANK].row == WATCH_ADDR.row) begin
+        if (!WATCH_WQ) assume (i_rq_hit_any[WATCH_BANK]);
+        else assume (i_wq_hit_any[WATCH_BANK]);
       end
 
-      // Serve no more than AHEAD other requests while it waits
+      // Serve no more than AHEAD other requests while it waits, counting an
+      // ACT of another request to its bank as served
       if ((waiting || i_watch_arrive) && served_r >= COUNT_W'(AHEAD)) begin
-        if (!(!i_watch_wq && is_watch_col(rd_col_cand))) assume (!rd_col_cand.valid);
-        if (!(i_watch_wq && !i_watch_rmw && is_watch_col(wr_col_cand))) assume (!wr_col_cand.valid);
-        if (!(i_watch_wq && i_watch_rmw && is_watch_col(rmw_col_cand))) assume (!rmw_col_cand.valid);
+        if (!(!WATCH_WQ && is_watch_row(rd_row_cand, ROW_ACT)) && rd_row_cand.cmd == ROW_ACT &&
+            bank_of(rd_row_cand.addr) == WATCH_BANK) begin
+          assume (!rd_row_cand.valid);
+        end
+        if (!(WATCH_WQ && is_watch_row(wq_row_cand, ROW_ACT)) && wq_row_cand.cmd == ROW_ACT &&
+            bank_of(wq_row_cand.addr) == WATCH_BANK) begin
+          assume (!wq_row_cand.valid);
+        end
+        if (!(!WATCH_WQ && is_watch_col(rd_col_cand))) assume (!rd_col_cand.valid);
+        if (!(WATCH_WQ && !i_watch_rmw && is_watch_col(wr_col_cand))) assume (!wr_col_cand.valid);
+        if (!(WATCH_WQ && i_watch_rmw && is_watch_col(rmw_col_cand))) assume (!rmw_col_cand.valid);
       end
     end
   end

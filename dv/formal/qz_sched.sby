@@ -3,6 +3,7 @@ cover
 bmc
 long
 progress watch
+progress_wq watch
 progress_cover watch
 
 [options]
@@ -12,15 +13,18 @@ progress_cover: mode cover
 bmc: depth 12
 cover: depth 12
 long: depth 20
-progress: depth 48
-progress_cover: depth 48
+progress: depth 56
+progress_wq: depth 56
+progress_cover: depth 56
 
 [engines]
 smtbmc yices
 
 [script]
 ~watch: read_slang -D SYNTHESIS -D FORMAL --unroll-limit=100000 qz_pkg.sv qz_rank_timing.sv qz_bank_timing.sv qz_refresh.sv qz_power.sv qz_sched_arb.sv qz_sched.sv qz_sched_check.sv fv_qz_sched.sv --top fv_qz_sched
-watch: read_slang -D FORMAL -D PROGRESS --unroll-limit=100000 qz_pkg.sv qz_rank_timing.sv qz_bank_timing.sv qz_refresh.sv qz_power.sv qz_sched_arb.sv qz_sched.sv qz_sched_check.sv fv_qz_sched.sv --top fv_qz_sched
+progress: read_slang -D FORMAL -D PROGRESS --unroll-limit=100000 qz_pkg.sv qz_rank_timing.sv qz_bank_timing.sv qz_refresh.sv qz_power.sv qz_sched_arb.sv qz_sched.sv qz_sched_check.sv fv_qz_sched.sv --top fv_qz_sched
+progress_wq: read_slang -D FORMAL -D PROGRESS -D PROGRESS_WQ --unroll-limit=100000 qz_pkg.sv qz_rank_timing.sv qz_bank_timing.sv qz_refresh.sv qz_power.sv qz_sched_arb.sv qz_sched.sv qz_sched_check.sv fv_qz_sched.sv --top fv_qz_sched
+progress_cover: read_slang -D FORMAL -D PROGRESS --unroll-limit=100000 qz_pkg.sv qz_rank_timing.sv qz_bank_timing.sv qz_refresh.sv qz_power.sv qz_sched_arb.sv qz_sched.sv qz_sched_check.sv fv_qz_sched.sv --top fv_qz_sched
 prep -top fv_qz_sched
 
 [files]
