@@ -2,6 +2,14 @@
 cover
 bmc
 long
+# Progress of the livelock fix: a watched request of the read queue
+# (progress) or the write queue (progress_wq) gets its column command within
+# (AHEAD + 1) * (6 * T_MAX + 16) + CAP counted cycles of its arrival, 48 at
+# the harness timing set (T_RCD 5, T_RAS 2, T_MAX 5, T_REFI 1000, CAP 2,
+# AHEAD 0). Depth 56 covers the bound for a request that arrives in the first
+# two running cycles. One rank, banks 0 and 4 with two rows, no ADR, no
+# refresh, power-down, tracker, recovery or scrub, and no other request served
+# while it waits; those cases are left to simulation (a_bank_progress).
 progress watch
 progress_wq watch
 progress_cover watch

@@ -158,6 +158,7 @@ jobs alone (43 s, 71 s, 5 s and 7 s).
 | Acceptance is stopped while the ADR request is high, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 3 s |
 | The refresh debt, counted at the ports from enable (a REFsb counts a quarter interval), never exceeds `REF.POSTPONE + 1` intervals | `qz_refresh` | Bounded, 40 cycles, `T_REFI` 16 to 18, postponement and pull-in up to 1 | 76 s |
 | No command breaks a programmed bank or rank timing of the timing table (an observer of `o_row_issue` and `o_col_issue` that also models auto-precharge, power-down and self-refresh), and no row and column command collide in one cycle | `qz_sched` | Bounded, 12 cycles, 1 rank, a fixed scaled timing set, requests to 4 banks on 2 rows | 140 s |
+| A watched request of the read queue (`progress`) or of the write queue (`progress_wq`) gets its column command within the progress bound of the specification with no request served ahead of it, 48 counted cycles from its arrival at this timing set (see Progress of the livelock fix) | `qz_sched` | Bounded, 56 cycles, 1 rank, 2 banks with 2 rows, `T_RCD` 5 above `T_RAS` 2 | 135 s and 139 s |
 | A line is written once for all lines merged into it, write data follows its take by 2 cycles with the last accepted value of the tracked byte, a WR goes to the open row, an unwritten line is found by a lookup and keeps the queue busy, and a slot with an RMW read out keeps its line and gets no second RMW read | `qz_wq` | Bounded, 8 cycles, one free tracked line and byte, lines to 2 columns of 4 banks on 2 rows, clean RMW data, no forward and no isolation | 252 s |
 | Lines of one ID leave in request order, none lost, duplicated or reordered, DECERR lines included | `qz_rob` | Bounded, 12 cycles, 2 subchannels, 4 IDs, one free tracked ID with up to 4 lines out | 112 s |
 | B responses follow AW order, none without an outstanding write or before the last W beat of its write, and a B is held until its handshake | `qz_axi_wr` | Bounded, 10 cycles, 256-bit data, 4 IDs, up to 3 writes out, bursts of 1 to 4 full beats | 94 s |
@@ -195,9 +196,55 @@ Each request port of that harness carries its own source, as the queues and
 the scrubber drive it, because the engine drops a scrub request in the drain
 by its source field.
 
-The place for the bounded-progress property of the scheduler's livelock fix
-is the task `progress` of `dv/formal/qz_sched.sby` and its line in
-`dv/formal/jobs.txt`. It is not written yet.
+### Progress of the livelock fix
+
+The tasks `progress` and `progress_wq` of `dv/formal/qz_sched.sby` prove the
+progress bound of the scheduler's livelock fix (see Progress bound in the
+interface specification) for one watched request of the read queue and of the
+write queue (a WR or an RMW read). The harness follows the request at the
+ports of `qz_sched`. It arrives in a running cycle, and its wait is counted
+as the specification counts it: every cycle except one in which a column
+command issues or the request's direction does not allow it. The count starts
+at the arrival, so it also includes the wait for the bank before the
+request's ACT, which the specification does not count. The proof checks that
+the count never exceeds `(AHEAD + 1) * (6 * T_MAX + 16) + CAP` cycles before
+the request's column command. This is the specification's bound with the two
+queue depths replaced by the number of requests that the harness lets go
+ahead (`AHEAD`, set to 0) and both caps set to `CAP` (2 cycles).
+
+The timing set of these tasks has `T_RCD` 5 above `T_RAS` 2, the case of the
+livelock, so `T_MAX` is 5 and the bound is 48 counted cycles. A `T_RCD` below 5
+would not exercise the ownership rule, because a host PRE is held off for 3
+cycles after every ACT and the request's column command then comes first. A
+request that arrives in the first running cycle (step 3) and is never served
+exceeds the bound at step 54, so the depth of 56 cycles covers the whole bound
+for a request that arrives in the first two running cycles. A request that
+arrives later is checked only up to the depth. The task `progress_cover`
+shows that a watched request reaches half the bound (24 counted cycles, at
+step 30) and that one is served after a quarter of it (step 32), so the
+assumptions leave room for long waits. The two progress tasks and the
+scheduler's `bmc` task passed in one run of `dv/formal/run_formal.sh --jobs 2`
+on the shared machine under a load of about 15 (135 s, 139 s and 60 s), and
+`progress_cover` passed alone in 3 minutes. The whole of `make formal` was not
+run with them.
+
+| Setting | Value in the progress tasks |
+|---|---|
+| Ranks, banks, rows | 1 rank, banks 0 and 4 (bank groups 0 and 1), rows 0 and 1, column 0, entries 0 and 1 of each queue |
+| Timing set | `T_RCD` 5, `T_RP` 2, `T_RAS` 2, `T_RC` 4, `T_WR` 2, `T_RRD_S` 2, `T_RRD_L` 2, `T_FAW` 4, `T_CCD_L` 2, `T_CCD_L_WR` 2, `T_WTR_L` 2, `T_RTW` 2, `T_RFC` 2, `T_RFCSB` 2, `T_REFSBRD` 2, `T_XP` 2, `T_XS` 2, `T_CKSRE` 2, `T_PD` 2, all others 1, `T_REFI` 1,000 |
+| Tied off | No ADR, read credit and PHY initialization always given, both queues report work for the rank, no tracker, recovery or scrub request and no line block |
+| Candidates | Formed from the look-ahead vectors of the cycle before (an ACT for a closed bank with `can_act`, a PRE for a bank open on another row with `can_pre` and, unless urgent, no pending hit, a column command for a bank open on its row with `can_rd` or `can_wr`), withdrawn when their bank opens or closes, and otherwise kept until taken or until a row broadcast names their bank |
+| Watched request | Entry 0 on row 1 of bank 0, the oldest request of the subchannel. Its queue offers its next command whenever the look-ahead allows it and shows its row hit while its row is open. No request is urgent and neither queue is starved or aged before it has waited `CAP` cycles; from then on it is urgent and its own queue presses (`starved` for a read, `aged` without `starved` for the write queue) |
+| Other requests | No other request gets a column command, or an ACT to the watched bank, while the request waits (`AHEAD` 0). Both queues may otherwise precharge and activate both banks, so only the ownership rule keeps a lower request from closing the watched row |
+
+Because `T_REFI` is longer than the depth, no refresh falls within it, and the
+ranks never power down. The scheduler's own `a_bank_progress_formal` is part
+of the proof, but its bound at this timing set is 5,936 counted cycles, far
+beyond the depth, so it cannot fail there. Requests served ahead of the
+watched one, the specification's bound at full queue depths and the reference timing set, refresh, power-down, the
+ADR drain, the holds of the tracker, the recovery engine and isolations, the
+scrubber and a second rank are left to simulation, where `a_bank_progress`
+checks every request of both queues in the scheduler and top-level tests.
 
 ## Measured results
 
