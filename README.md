@@ -225,8 +225,8 @@ step 30) and that one is served after a quarter of it (step 32), so the
 assumptions leave room for long waits. The two progress tasks and the
 scheduler's `bmc` task passed in one run of `dv/formal/run_formal.sh --jobs 2`
 on the shared machine under a load of about 15 (135 s, 139 s and 60 s), and
-`progress_cover` passed alone in 3 minutes. The whole of `make formal` was not
-run with them.
+`progress_cover` passed in 204 s beside another job. The whole of `make
+formal` was not run with them.
 
 | Setting | Value in the progress tasks |
 |---|---|
@@ -234,17 +234,18 @@ run with them.
 | Timing set | `T_RCD` 5, `T_RP` 2, `T_RAS` 2, `T_RC` 4, `T_WR` 2, `T_RRD_S` 2, `T_RRD_L` 2, `T_FAW` 4, `T_CCD_L` 2, `T_CCD_L_WR` 2, `T_WTR_L` 2, `T_RTW` 2, `T_RFC` 2, `T_RFCSB` 2, `T_REFSBRD` 2, `T_XP` 2, `T_XS` 2, `T_CKSRE` 2, `T_PD` 2, all others 1, `T_REFI` 1,000 |
 | Tied off | No ADR, read credit and PHY initialization always given, both queues report work for the rank, no tracker, recovery or scrub request and no line block |
 | Candidates | Formed from the look-ahead vectors of the cycle before (an ACT for a closed bank with `can_act`, a PRE for a bank open on another row with `can_pre` and, unless urgent, no pending hit, a column command for a bank open on its row with `can_rd` or `can_wr`), withdrawn when their bank opens or closes, and otherwise kept until taken or until a row broadcast names their bank |
-| Watched request | Entry 0 on row 1 of bank 0, the oldest request of the subchannel. Its queue offers its next command whenever the look-ahead allows it and shows its row hit while its row is open. No request is urgent and neither queue is starved or aged before it has waited `CAP` cycles; from then on it is urgent and its own queue presses (`starved` for a read, `aged` without `starved` for the write queue) |
+| Watched request | Entry 0 on row 1 of bank 0, the oldest request of the subchannel. Its queue offers its next command whenever the look-ahead allows it and shows its row hit while its row is open. No request is urgent and neither queue is starved or aged before it has waited `CAP` cycles. From then on it is urgent and its own queue presses (`starved` for a read, `aged` without `starved` for the write queue) |
 | Other requests | No other request gets a column command, or an ACT to the watched bank, while the request waits (`AHEAD` 0). Both queues may otherwise precharge and activate both banks, so only the ownership rule keeps a lower request from closing the watched row |
 
 Because `T_REFI` is longer than the depth, no refresh falls within it, and the
 ranks never power down. The scheduler's own `a_bank_progress_formal` is part
 of the proof, but its bound at this timing set is 5,936 counted cycles, far
 beyond the depth, so it cannot fail there. Requests served ahead of the
-watched one, the specification's bound at full queue depths and the reference timing set, refresh, power-down, the
-ADR drain, the holds of the tracker, the recovery engine and isolations, the
-scrubber and a second rank are left to simulation, where `a_bank_progress`
-checks every request of both queues in the scheduler and top-level tests.
+watched one, the specification's bound at full queue depths and the reference
+timing set, refresh, power-down, the ADR drain, the holds of the tracker, the
+recovery engine and isolations, the scrubber and a second rank are left to
+simulation, where `a_bank_progress` checks the bound in every scheduler and
+top-level test.
 
 ## Measured results
 
