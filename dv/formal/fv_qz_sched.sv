@@ -322,10 +322,15 @@ module fv_qz_sched
   end
 
   // Find an ACT of another request to the watched bank
-  assign opened = o_row_issue.cmd == ROW_ACT &&
-      {o_row_issue.rank, o_row_issue.bg, o_row_issue.bank} == WATCH_BANK &&
-      !(WATCH_WQ ? (o_wq_row_take && wq_row_cand.idx == WATCH_IDX) :
-                     (o_rd_row_take && rd_row_cand.idx == WATCH_IDX));
+  // The take and the candidate are used rather than the row issue, which
+  // may reach the ports a cycle after the take.
+  assign opened =
+      (o_rd_row_take && rd_row_cand.cmd == ROW_ACT &&
+       {rd_row_cand.addr.rank, rd_row_cand.addr.bg, rd_row_cand.addr.bank} == WATCH_BANK &&
+       (WATCH_WQ || rd_row_cand.idx != WATCH_IDX)) ||
+      (o_wq_row_take && wq_row_cand.cmd == ROW_ACT &&
+       {wq_row_cand.addr.rank, wq_row_cand.addr.bg, wq_row_cand.addr.bank} == WATCH_BANK &&
+       (!WATCH_WQ || wq_row_cand.idx != WATCH_IDX));
 
   // Count the cycles in which the request could issue and nothing else does
   assign counted = waiting && !o_col_issue.valid &&

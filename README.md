@@ -158,7 +158,7 @@ jobs alone (43 s, 71 s, 5 s and 7 s).
 | Acceptance is stopped while the ADR request is high, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 3 s |
 | The refresh debt, counted at the ports from enable (a REFsb counts a quarter interval), never exceeds `REF.POSTPONE + 1` intervals | `qz_refresh` | Bounded, 40 cycles, `T_REFI` 16 to 18, postponement and pull-in up to 1 | 76 s |
 | No command breaks a programmed bank or rank timing of the timing table (an observer of `o_row_issue` and `o_col_issue` that also models auto-precharge, power-down and self-refresh), and no row and column command collide in one cycle | `qz_sched` | Bounded, 12 cycles, 1 rank, a fixed scaled timing set, requests to 4 banks on 2 rows | 140 s |
-| A watched request of the read queue (`progress`) or of the write queue (`progress_wq`) gets its column command within the progress bound of the specification with no request served ahead of it, 48 counted cycles from its arrival at this timing set (see Progress of the livelock fix) | `qz_sched` | Bounded, 56 cycles, 1 rank, 2 banks with 2 rows, `T_RCD` 5 above `T_RAS` 2 | 135 s and 139 s |
+| A watched request of the read queue (`progress`) or of the write queue (`progress_wq`) gets its column command within the progress bound of the specification with no request served ahead of it, 48 counted cycles from its arrival at this timing set (see Progress of the livelock fix) | `qz_sched` | Bounded, 56 cycles, 1 rank, 2 banks with 2 rows, `T_RCD` 5 above `T_RAS` 2 | 142 s and 151 s |
 | A line is written once for all lines merged into it, write data follows its take by 2 cycles with the last accepted value of the tracked byte, a WR goes to the open row, an unwritten line is found by a lookup and keeps the queue busy, and a slot with an RMW read out keeps its line and gets no second RMW read | `qz_wq` | Bounded, 8 cycles, one free tracked line and byte, lines to 2 columns of 4 banks on 2 rows, clean RMW data, no forward and no isolation | 252 s |
 | Lines of one ID leave in request order, none lost, duplicated or reordered, DECERR lines included | `qz_rob` | Bounded, 12 cycles, 2 subchannels, 4 IDs, one free tracked ID with up to 4 lines out | 112 s |
 | B responses follow AW order, none without an outstanding write or before the last W beat of its write, and a B is held until its handshake | `qz_axi_wr` | Bounded, 10 cycles, 256-bit data, 4 IDs, up to 3 writes out, bursts of 1 to 4 full beats | 94 s |
@@ -224,7 +224,9 @@ shows that a watched request reaches half the bound (24 counted cycles, at
 step 30) and that one is served after a quarter of it (step 32), so the
 assumptions leave room for long waits. The two progress tasks and the
 scheduler's `bmc` task passed in one run of `dv/formal/run_formal.sh --jobs 2`
-on the shared machine under a load of about 15 (135 s, 139 s and 60 s), and
+on the shared machine under a load of about 15 (135 s, 139 s and 60 s). After
+the ACT of another request came to be found from the takes, the two progress
+tasks passed again together in 142 s and 151 s, and
 `progress_cover` passed in 204 s beside another job. The whole of `make
 formal` was not run with them.
 
