@@ -222,13 +222,10 @@ for a request that arrives in the first two running cycles. A request that
 arrives later is checked only up to the depth. The task `progress_cover`
 shows that a watched request reaches half the bound (24 counted cycles, at
 step 30) and that one is served after a quarter of it (step 32), so the
-assumptions leave room for long waits. The two progress tasks and the
-scheduler's `bmc` task passed in one run of `dv/formal/run_formal.sh --jobs 2`
-on the shared machine under a load of about 15 (135 s, 139 s and 60 s). After
-the ACT of another request came to be found from the takes, the two progress
-tasks passed again together in 142 s and 151 s, and
-`progress_cover` passed in 204 s beside another job. The whole of `make
-formal` was not run with them.
+assumptions leave room for long waits. On the shared machine under a load of
+about 15, `dv/formal/run_formal.sh --jobs 2` passed the two progress tasks
+together in 142 s and 151 s, and `progress_cover` with the scheduler's `bmc`
+task in 150 s and 67 s. The whole of `make formal` was not run with them.
 
 | Setting | Value in the progress tasks |
 |---|---|
