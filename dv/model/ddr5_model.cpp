@@ -465,6 +465,46 @@ void Ddr5Model::Impl::check_quiet(Ddr5Model& model, int r, int64_t pos, const ch
   }
 }
 
+// Row command floor
+void Ddr5Model::Impl::check_row_gap(Ddr5Model& model, int r, int bg, int ba, RowCmd cmd, int64_t pos) {
+  const int minimum = 4 * model.config_.row_gap;
+  Ddr5Rank& rank = ranks[size_t(r)];
+
+  // Collect the banks the command acts on
+  std::vector<int> banks;
+  switch (cmd) {
+    case RowCmd::kAct:
+    case RowCmd::kPre:
+      banks.push_back(bg * kDdr5BanksPerGroup + ba);
+      break;
+    case RowCmd::kPreSb:
+    case RowCmd::kRefSb:
+      for (int g = 0; g < kDdr5BankGroups; ++g) banks.push_back(g * kDdr5BanksPerGroup + ba);
+      break;
+    default:
+      for (int index = 0; index < kDdr5BanksPerRank; ++index) banks.push_back(index);
+      break;
+  }
+
+  // Check against the latest row command to any of them, then stamp them
+  int64_t latest = kDdr5Never;
+  for (int index : banks) latest = std::max(latest, rank.bank[size_t(index)].row_cmd);
+  gap(model, r, bg, ba, "ROWGAP", latest, pos, minimum, "row command after a row command to its bank");
+  for (int index : banks) rank.bank[size_t(index)].row_cmd = pos;
+
+  int64_t last_act = kDdr5Never;
+  for (int64_t at : rank.act_bg) last_act = std::max(last_act, at);
+  int64_t last_refsb = kDdr5Never;
+  for (int64_t at : rank.refsb) last_refsb = std::max(last_refsb, at);
+  if (cmd == RowCmd::kAct) {
+    gap(model, r, bg, ba, "ROWGAP", last_act, pos, minimum, "ACT after an ACT of its rank");
+    gap(model, r, bg, ba, "ROWGAP", last_refsb, pos, minimum, "ACT after a REFsb of its rank");
+  }
+  if (cmd == RowCmd::kRefSb) {
+    gap(model, r, -1, ba, "ROWGAP", last_refsb, pos, minimum, "REFsb after a REFsb of its rank");
+  }
+}
+
 // Row commands
 void Ddr5Model::Impl::row_command(Ddr5Model& model, const PhyOut& out, int64_t pos) {
   const Ddr5Timing& t = model.timing_;
@@ -488,6 +528,9 @@ void Ddr5Model::Impl::row_command(Ddr5Model& model, const PhyOut& out, int64_t p
   }
   Ddr5Rank& rank = ranks[size_t(r)];
   RowCmd cmd = RowCmd(code);
+  if (model.config_.row_gap > 0) {
+    check_row_gap(model, r, bg, ba, cmd, pos);
+  }
 
   // Rank power state
   if (rank.mode == Ddr5RankMode::kSelfRefresh && cmd != RowCmd::kSrx) {
@@ -711,6 +754,12 @@ void Ddr5Model::Impl::column_command(Ddr5Model& model, const PhyOut& out, int64_
   Ddr5Rank& rank = ranks[size_t(r)];
   int index = bg * kDdr5BanksPerGroup + ba;
   Ddr5Bank& bank = rank.bank[size_t(index)];
+
+  // Column commands sit at phase 2, two nCK after the row phase of their cycle
+  if (model.config_.row_gap > 0) {
+    gap(model, r, bg, ba, "ROWGAP", bank.row_cmd, pos, 4 * model.config_.row_gap + 2,
+        "column command after a row command to its bank");
+  }
 
   if (rank.mode != Ddr5RankMode::kActive) {
     char text[96];

@@ -176,6 +176,12 @@ struct Ddr5Config {
   bool zero_fill = false;
   uint64_t pattern_seed = 0x5155455A4F4E3544ull;
 
+  // Controller cycles that every command to a bank keeps after a row command
+  // that acts on the bank, and an ACT after an ACT or REFsb of its rank and a
+  // REFsb after a REFsb of its rank. The timing values 0 and 1 of the row
+  // timings act as this floor. 0 switches the rule off.
+  int row_gap = 2;
+
   // Print each violation to stderr as it is found
   bool print_violations = true;
 
@@ -186,7 +192,7 @@ struct Ddr5Config {
 // One broken rule. The rule tag is the JEDEC name of a timing (tRCD, tRP,
 // tRAS, tRC, tRTP, tWR, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tCCD_L_WR,
 // tWTR_S, tWTR_L, tRTW, tRTRS, tRFC, tRFCsb, tREFSBRD, tXP, tXS, tCKSRE,
-// tCPDED, tPD, tRDPDEN, tWRPDEN) or one of STATE (bank or rank state), CMD
+// tCPDED, tPD, tRDPDEN, tWRPDEN) or one of ROWGAP (the row_gap floor), STATE (bank or rank state), CMD
 // (unknown code or field), WRDATA (write data cycle), REFDEBT, REFPULLIN,
 // REFSB_ORDER (a bank index refreshed twice in one REFsb set), PDE (power-down
 // entry with a read of the rank in flight or its write data not sent), SRE
@@ -270,6 +276,7 @@ class Ddr5Model {
   void set_refresh_limits(int postpone, int pullin);
   void set_rh_threshold(int threshold, bool enable = true);
   void set_rows_per_ref(int rows);
+  void set_row_gap(int cycles) { config_.row_gap = cycles; }
   const Ddr5Config& config() const { return config_; }
 
   // Row remap of the row-hammer check. Row address r on the PHY is the

@@ -467,9 +467,9 @@ void test_state() {
   {
     Bench b;
     b.pre(0, 0, 0, 0);
-    b.row(1, RowCmd::kPreSb, 0, 0, 2);
-    b.row(2, RowCmd::kPreAb);
-    b.act(3, 0, 0, 0, 10);
+    b.row(2, RowCmd::kPreSb, 0, 0, 2);
+    b.row(4, RowCmd::kPreAb);
+    b.act(6, 0, 0, 0, 10);
     b.run_plan();
     expect_clean("PRE, PREsb and PREab to closed banks", b);
   }
@@ -1302,6 +1302,107 @@ void test_stream() {
   check(b.model.stats().bus_busy_cycles() == 40 * 8 * 4, "bus busy cycles count both directions");
 }
 
+void test_row_gap() {
+  std::printf("-- two-cycle floor after row commands\n");
+
+  // Zero every row timing so that only the floor can fire
+  Ddr5Timing zero;
+  zero.trcd = zero.trp = zero.tras = zero.trc = zero.trrd_s = zero.trrd_l = zero.tfaw = 0;
+  zero.trfc1 = zero.trfcsb = zero.trefsbrd = zero.txp = zero.txs = zero.tcksre = zero.tcpded = zero.tpd = 0;
+  const Ddr5Config one_rank = quiet_config();
+  const Ddr5Config two_ranks = quiet_config(2);
+
+  gap_test("floor ACT to RD", "ROWGAP", 2, [](Bench& b, int g) {
+    b.act(0, 0, 1, 1, 10);
+    b.rd(uint64_t(g), 0, 1, 1);
+  }, one_rank, zero);
+  gap_test("floor ACT to WR", "ROWGAP", 2, [](Bench& b, int g) {
+    b.act(0, 0, 1, 1, 10);
+    b.wr(uint64_t(g), 0, 1, 1);
+  }, one_rank, zero);
+  gap_test("floor ACT to PRE", "ROWGAP", 2, [](Bench& b, int g) {
+    b.act(0, 0, 2, 3, 10);
+    b.pre(uint64_t(g), 0, 2, 3);
+  }, one_rank, zero);
+  gap_test("floor PRE to ACT of another row", "ROWGAP", 2, [](Bench& b, int g) {
+    b.act(0, 0, 2, 3, 10);
+    b.pre(4, 0, 2, 3);
+    b.act(4 + uint64_t(g), 0, 2, 3, 11);
+  }, one_rank, zero);
+  gap_test("floor ACT to ACT of another bank group", "ROWGAP", 2, [](Bench& b, int g) {
+    b.act(0, 0, 0, 0, 10);
+    b.act(uint64_t(g), 0, 5, 0, 10);
+  }, one_rank, zero);
+  gap_test("floor PREsb to ACT of a closed bank", "ROWGAP", 2, [](Bench& b, int g) {
+    b.row(0, RowCmd::kPreSb, 0, 0, 2);
+    b.act(uint64_t(g), 0, 6, 2, 10);
+  }, one_rank, zero);
+  gap_test("floor REFab to ACT", "ROWGAP", 2, [](Bench& b, int g) {
+    b.row(0, RowCmd::kRefAb);
+    b.act(uint64_t(g), 0, 4, 1, 10);
+  }, one_rank, zero);
+  gap_test("floor REFsb to ACT of another bank index", "ROWGAP", 2, [](Bench& b, int g) {
+    b.row(0, RowCmd::kRefSb, 0, 0, 0);
+    b.act(uint64_t(g), 0, 3, 1, 10);
+  }, one_rank, zero);
+  gap_test("floor REFsb to REFsb", "ROWGAP", 2, [](Bench& b, int g) {
+    b.row(0, RowCmd::kRefSb, 0, 0, 0);
+    b.row(uint64_t(g), RowCmd::kRefSb, 0, 0, 1);
+  }, one_rank, zero);
+  gap_test("floor PDE to PDX", "ROWGAP", 2, [](Bench& b, int g) {
+    b.row(0, RowCmd::kPde);
+    b.row(uint64_t(g), RowCmd::kPdx);
+  }, one_rank, zero);
+  gap_test("floor PDX to ACT", "ROWGAP", 2, [](Bench& b, int g) {
+    b.row(0, RowCmd::kPde);
+    b.row(4, RowCmd::kPdx);
+    b.act(4 + uint64_t(g), 0, 0, 0, 10);
+  }, one_rank, zero);
+  gap_test("floor SRE to SRX", "ROWGAP", 2, [](Bench& b, int g) {
+    b.row(0, RowCmd::kSre);
+    b.row(uint64_t(g), RowCmd::kSrx);
+  }, one_rank, zero);
+
+  // Commands to other banks and ranks may follow in the next cycle
+  {
+    Bench b(two_ranks, zero);
+    b.act(0, 0, 1, 0, 10);
+    b.act(4, 0, 1, 1, 10);
+    b.rd(5, 0, 1, 0);
+    b.act(5, 1, 1, 1, 10);
+    b.pre(6, 0, 1, 1);
+    b.act(7, 0, 3, 3, 12);
+    b.row(10, RowCmd::kPreSb, 1, 0, 1);
+    b.act(11, 1, 2, 2, 13);
+    b.run_plan();
+    expect_clean("floor spares other banks and the other rank's ACT", b);
+  }
+
+  // A column command in the cycle of a row command to its bank
+  {
+    Bench b(one_rank, zero);
+    b.act(0, 0, 1, 1, 10);
+    b.pre(6, 0, 1, 1);
+    b.rd(6, 0, 1, 1);
+    b.run_plan();
+    expect_rule("floor RD in the cycle of a PRE to its bank", b, "ROWGAP");
+  }
+
+  // Switched off, the zeroed timings pass the next cycle
+  {
+    Ddr5Config off = one_rank;
+    off.row_gap = 0;
+    Bench b(off, zero);
+    b.act(0, 0, 1, 1, 10);
+    b.rd(1, 0, 1, 1);
+    b.act(1, 0, 2, 1, 10);
+    b.row(2, RowCmd::kRefSb, 0, 0, 0);
+    b.act(3, 0, 4, 2, 11);
+    b.run_plan();
+    expect_clean("floor off at zero timings", b);
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -1313,6 +1414,7 @@ int main() {
   test_row_hammer();
   test_faults();
   test_stream();
+  test_row_gap();
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
 }

@@ -25,6 +25,7 @@ struct Ddr5Bank {
   int64_t pre = kDdr5Never;
   int64_t rd = kDdr5Never;
   int64_t wr = kDdr5Never;
+  int64_t row_cmd = kDdr5Never;
   uint32_t refresh_pointer = 0;
 };
 
@@ -64,7 +65,7 @@ struct Ddr5Rank {
   void clear_timers() {
     for (auto& b : bank) {
       b.open = false;
-      b.act = b.pre = b.rd = b.wr = kDdr5Never;
+      b.act = b.pre = b.rd = b.wr = b.row_cmd = kDdr5Never;
     }
     act_bg.fill(kDdr5Never);
     rd_bg.fill(kDdr5Never);
@@ -148,6 +149,7 @@ struct Ddr5Model::Impl {
   void refresh_rows(Ddr5Model& model, int rank, int index, int rows);
   void refresh_rank(int rank);
   void check_quiet(Ddr5Model& model, int rank, int64_t pos, const char* command);
+  void check_row_gap(Ddr5Model& model, int rank, int bg, int bank, RowCmd cmd, int64_t pos);
   void check_refresh_done(Ddr5Model& model, int rank, int64_t pos, const char* command);
   void activate_row(Ddr5Model& model, int rank, int index, int row);
   bool orphan(int physical) const;
