@@ -776,6 +776,39 @@ lets that request progress, by the rule in the table.
      - PDE goes only to a rank with every bank closed and no request
        pending. PREab and SRE of an ADR come after the drain has finished.
 
+Read latency
+~~~~~~~~~~~~
+
+An idle controller answers a single-line read of a closed bank within the
+figures below, under the reference timing set. Idle means running with no
+other request in flight, and with no refresh, power-down or self-refresh
+command of any rank within ``T_RFC + T_RP + 16`` cycles before the AR
+handshake or during the read. The figures count controller cycles from the AR
+handshake and leave out ``L``, the PHY read latency from the RD on the column
+port to the first cycle of its data on ``i_phy_rddata_valid``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - AR handshake to the first R beat
+     - AR handshake to RLAST
+   * - Large
+     - ``20 + L``
+     - ``20 + L``
+   * - Small
+     - ``20 + L``
+     - ``21 + L``
+
+The figures were measured by the top-level test ``read_latency_idle`` on the
+RTL before the row issue register (Microarchitecture, Scheduler to PHY
+interface), with the harness built by ``make tb-build VERILATE=verilator``,
+which is the harness of ``make test-top-verilator`` without coverage. They are
+the medians of its reads at ``L`` of 8 cycles, and every read took the same
+time. The row issue register adds no cycle to them under the reference timing
+set. With ``T_RCD`` of 2 or less a read that needs an ACT may take one cycle
+more.
+
 Refresh
 -------
 
