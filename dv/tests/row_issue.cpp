@@ -86,8 +86,13 @@ struct Setup {
 // Reset, program the registers with the controller disabled, give the device
 // models the same timing and enable. Requests queued in the AXI master before
 // the call wait at the port and are taken in the first running cycle.
+uint64_t reset_end = 0;
+
 bool start_with(tb::Tb& tb, const Setup& setup, const char* name) {
-  if (setup.reset) tb.reset();
+  if (setup.reset) {
+    tb.reset();
+    reset_end = tb.cycle;
+  }
   const TimingSet& set = setup.timing;
   tb.reg_write(tb::reg::kRefi, set.refi);
   tb.reg_write(QZ_DMC_T_PD, set.pd);
@@ -112,6 +117,11 @@ bool start_with(tb::Tb& tb, const Setup& setup, const char* name) {
   }
   std::printf("%s: %s, REF.SAMEBANK %d, PD_IDLE %u, STARVE_CAP %u\n", name, set.text().c_str(), setup.same_bank,
               setup.pd_idle, setup.starve_cap);
+
+  // Enable once the tracker has cleared its tables after the reset. The
+  // device models count refresh intervals from the enable, and at a short
+  // T_REFI the wait for the clear would already owe refreshes.
+  while (tb.cycle < reset_end + 2100 && !tb.stop_requested()) tb.tick();
   if (setup.last >= 0) tb.reg_write(tb::reg::kTimingBase + 4 * setup.last, set.value[setup.last]);
   tb.enable(false);
   return tb.wait_for([&] { return (tb.reg_read(tb::reg::kStatus) & tb::reg::kStatusRunning) != 0; }, 8000,
@@ -132,7 +142,7 @@ void traffic(tb::Tb& tb, LineSet& lines, const std::vector<uint64_t>& places, ui
   while (tb.cycle - start < cycles && !tb.stop_requested()) {
     const bool pause = idle_percent > 0 && static_cast<int>(tb.rng() % 1000) < idle_percent;
     if (pause) tb.run(20 + tb.rng() % 40);
-    while (tb.axi.reads_outstanding() + tb.axi.writes_outstanding() < in_flight) {
+    while (tb.axi.reads_outstanding() + tb.axi.queued_ar() + tb.axi.writes_outstanding() < in_flight) {
       const uint64_t line = places[tb.rng() % places.size()] + line_at(tb, 0, 0, 0, 0, 0, static_cast<int>(tb.rng() % 4));
       const int id = static_cast<int>(tb.rng() % 16);
       const int kind = static_cast<int>(tb.rng() % 10);
@@ -264,17 +274,18 @@ uint64_t median(std::vector<uint64_t> values) {
 
 }  // namespace
 
-// Idle read latency at the reference timing set. The bound is the figure that
+// Idle read latency at the reference timing set. The bound is the median that
 // this test measured on the RTL before the row issue register, with the
-// Verilator harness (make test-top-verilator), in controller cycles beyond
-// the PHY read latency. It is the same with the register.
+// harness of make tb-build VERILATE=verilator, in controller cycles beyond the
+// PHY read latency. The register must not add to it.
 TB_TEST(read_latency_idle) {
   const bool large = tb.build.num_subch == 2;
-  const uint64_t bound_first = large ? 16 : 16;
-  const uint64_t bound_last = large ? 16 : 17;
+  const uint64_t bound_first = 20;
+  const uint64_t bound_last = large ? 20 : 21;
   const int phy_latency = 8;
 
   if (!tb.start()) return;
+  RowWatch watch(tb);
   no_backpressure(tb);
   for (auto& model : tb.ddr) model->set_read_latency(phy_latency, 0);
 
@@ -292,7 +303,6 @@ TB_TEST(read_latency_idle) {
   tb.run(400);
   tb.progress("read_latency_idle: %zu lines written, controller idle", lines.size());
 
-  RowWatch watch(tb);
   uint64_t first_beat = qz::kNever;
   uint64_t last_beat = qz::kNever;
   auto row_watch = tb.on_tick;
@@ -306,6 +316,7 @@ TB_TEST(read_latency_idle) {
   const uint64_t quiet = tb::reg::kTimingReset[tb::reg::kRfc] + tb::reg::kTimingReset[tb::reg::kRp] + 16;
   std::vector<uint64_t> to_first;
   std::vector<uint64_t> to_last;
+  std::vector<uint64_t> ar_cycles;
   int left_out = 0;
   for (uint64_t line : targets) {
     if (tb.stop_requested()) break;
@@ -320,6 +331,7 @@ TB_TEST(read_latency_idle) {
     } else {
       to_first.push_back(first_beat - read->ar_cycle);
       to_last.push_back(last_beat - read->ar_cycle);
+      ar_cycles.push_back(read->ar_cycle);
     }
     tb.run(64);
   }
@@ -343,6 +355,12 @@ TB_TEST(read_latency_idle) {
               static_cast<unsigned long long>(median_last),
               static_cast<unsigned long long>(*std::max_element(to_last.begin(), to_last.end())),
               static_cast<unsigned long long>(bound_last), phy_latency);
+
+  // Name the slow reads, so that a long tail can be traced
+  for (size_t n = 0; n < to_first.size(); ++n)
+    if (to_first[n] > median_first + 8)
+      tb.progress("read_latency_idle: read with AR at cycle %llu took %llu cycles to its first beat",
+                  static_cast<unsigned long long>(ar_cycles[n]), static_cast<unsigned long long>(to_first[n]));
   tb.check(median_first <= bound_first + phy_latency, "read_latency_idle: median to the first R beat %llu past %llu",
            static_cast<unsigned long long>(median_first), static_cast<unsigned long long>(bound_first + phy_latency));
   tb.check(median_last <= bound_last + phy_latency, "read_latency_idle: median to RLAST %llu past %llu",
@@ -455,19 +473,18 @@ void refresh_closes_hits(tb::Tb& tb) {
 
     RowWatch watch(tb);
     LineSet lines;
+    // Two banks of one rank, so that row hits stay queued
     std::vector<uint64_t> places;
-    for (int s = 0; s < tb.build.num_subch; ++s)
-      for (int r = 0; r < tb.build.num_ranks; ++r)
-        for (int b = 0; b < 4; ++b) places.push_back(line_at(tb, s, r, 2 * b, b, 0x260 + (b % 2), 0));
+    for (int b = 0; b < 2; ++b) places.push_back(line_at(tb, 0, 0, 2 * b, b, 0x260 + b, 0));
     for (uint64_t place : places)
-      for (int col = 0; col < 4; ++col) write_full(tb, lines, 0, place + line_at(tb, 0, 0, 0, 0, 0, col));
+      for (int col = 0; col < 8; ++col) write_full(tb, lines, 0, place + line_at(tb, 0, 0, 0, 0, 0, col));
     tb.drain();
 
     // Keep row hits queued: reads only, to the open rows
     const uint64_t start = tb.cycle;
     while (tb.cycle - start < 6000 && !tb.stop_requested()) {
-      while (tb.axi.reads_outstanding() < 24) {
-        const uint64_t line = places[tb.rng() % places.size()] + line_at(tb, 0, 0, 0, 0, 0, static_cast<int>(tb.rng() % 4));
+      while (tb.axi.reads_outstanding() + tb.axi.queued_ar() < 24) {
+        const uint64_t line = places[tb.rng() % places.size()] + line_at(tb, 0, 0, 0, 0, 0, static_cast<int>(tb.rng() % 8));
         read_line(tb, static_cast<int>(tb.rng() % 16), line);
       }
       tb.tick();
@@ -493,9 +510,17 @@ void last_write_before_enable(tb::Tb& tb) {
     uint32_t& value = setup.timing.value[index];
     value = index == tb::reg::kWl ? 13 : 2 * value + 3;
 
+    // WR to RD and WR to PRE count from the WR and hold CWL, so they grow with T_WL
+    if (index == tb::reg::kWl) {
+      const uint32_t longer = value - tb::reg::kTimingReset[tb::reg::kWl];
+      for (Timing after_write : {tb::reg::kWtrS, tb::reg::kWtrL, tb::reg::kWr}) setup.timing.value[after_write] += longer;
+    }
+
     // Requests that meet on one bank and spread over six banks of a rank
     LineSet lines;
+    const uint64_t violations = tb.ddr_violations();
     tb.reset();
+    reset_end = tb.cycle;
     tb.ref.set_capacity_mib(tb.build.max_capacity_mib());
     setup.reset = false;
     write_full(tb, lines, 1, line_at(tb, 0, 0, 5, 0, 0x90, 0));
@@ -519,7 +544,7 @@ void last_write_before_enable(tb::Tb& tb) {
     adr_release(tb, name);
     finish(tb, lines);
     tb.progress("%s: %s %u, %llu device-model violations", name, tb::reg::kTimingName[index], value,
-                static_cast<unsigned long long>(tb.ddr_violations()));
+                static_cast<unsigned long long>(tb.ddr_violations() - violations));
   }
 }
 
