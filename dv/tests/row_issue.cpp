@@ -182,7 +182,9 @@ class RowWatch {
   uint64_t shortest_pre_act = qz::kNever;
   uint64_t refresh_closed = 0;
   uint64_t refreshes = 0;
-  uint64_t last_refresh_cycle = qz::kNever;
+
+  // Last refresh, power-down or self-refresh command of any rank
+  uint64_t last_refresh_or_power = qz::kNever;
 
  private:
   Bank& bank(int subch, int rank, int bg, int index) {
@@ -215,11 +217,8 @@ class RowWatch {
     const auto cmd = static_cast<qz::RowCmd>(out.row_cmd);
     const bool refresh_precharge =
         (cmd == qz::RowCmd::kPreAb || cmd == qz::RowCmd::kPreSb) && tb_.axi.reads_outstanding() > 0;
-    if (cmd == qz::RowCmd::kRefAb || cmd == qz::RowCmd::kRefSb) {
-      ++refreshes;
-      last_refresh_cycle = now;
-    }
-    if (cmd != qz::RowCmd::kAct && cmd != qz::RowCmd::kPre) last_refresh_cycle = now;
+    if (cmd == qz::RowCmd::kRefAb || cmd == qz::RowCmd::kRefSb) ++refreshes;
+    if (cmd != qz::RowCmd::kAct && cmd != qz::RowCmd::kPre) last_refresh_or_power = now;
     for (int bg = 0; bg < qz::kDdr5BankGroups; ++bg) {
       for (int index = 0; index < qz::kDdr5BanksPerGroup; ++index) {
         const bool named = bg == out.row_bg && index == out.row_bank;
@@ -237,8 +236,10 @@ class RowWatch {
         if (cmd == qz::RowCmd::kAct) {
           if (b.pre_row >= 0 && b.pre_row != out.row_row) {
             ++pre_act_other_row;
-            if (b.explicit_pre) ++explicit_pre_act_other_row;
-            if (b.explicit_pre) shortest_pre_act = std::min(shortest_pre_act, now - b.pre_cycle);
+            if (b.explicit_pre) {
+              ++explicit_pre_act_other_row;
+              shortest_pre_act = std::min(shortest_pre_act, now - b.pre_cycle);
+            }
           }
           b.open = true;
           b.row = out.row_row;
@@ -325,7 +326,7 @@ TB_TEST(read_latency_idle) {
     tb.drain(2000);
     if (tb.stop_requested()) break;
     const bool refresh_near =
-        watch.last_refresh_cycle != qz::kNever && watch.last_refresh_cycle + quiet >= read->ar_cycle;
+        watch.last_refresh_or_power != qz::kNever && watch.last_refresh_or_power + quiet >= read->ar_cycle;
     if (refresh_near) {
       ++left_out;
     } else {
