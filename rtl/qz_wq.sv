@@ -273,7 +273,7 @@ module qz_wq
   assign free_slot = encode(lowest_hot(~valid_r));
 
   // A WR issuing this cycle closes its entry, so a same-cycle write opens a new one
-  assign wr_open_taken = i_wr_col_take && wr_cand_idx == wr_open_slot;
+  assign wr_open_taken = i_wr_col_take && |(wr_cand_sel & wr_open_match);
   assign wr_merge_ok = wr_open_any && !wr_open_taken;
 
   // Accept a merge into a full queue only when no WR of that entry can issue now
@@ -497,11 +497,14 @@ module qz_wq
       wait_nxt[free_slot]      = '0;
     end
 
-    // Merge strobes; a full line no longer carries the old line's poison
-    if (wr_merge) begin
-      strb_nxt[wr_open_slot] = strb_r[wr_open_slot] | i_wr_line.strb;
-      if (merge_full[wr_open_slot]) begin
-        poison_nxt[wr_open_slot] = 1'b0;
+    // Merge strobes through the one-hot match; a full line no longer carries
+    // the old line's poison
+    for (int e = 0; e < DEPTH; e++) begin
+      if (wr_merge && wr_open_match[e]) begin
+        strb_nxt[e] = strb_r[e] | i_wr_line.strb;
+        if (merge_full[e]) begin
+          poison_nxt[e] = 1'b0;
+        end
       end
     end
 
@@ -585,8 +588,10 @@ module qz_wq
     if (wr_alloc) begin
       full_nxt[free_slot] = line_full;
     end
-    if (wr_merge) begin
-      full_nxt[wr_open_slot] = merge_full[wr_open_slot];
+    for (int e = 0; e < DEPTH; e++) begin
+      if (wr_merge && wr_open_match[e]) begin
+        full_nxt[e] = merge_full[e];
+      end
     end
   end
 
