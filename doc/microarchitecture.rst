@@ -116,7 +116,9 @@ Pending requests per rank
   line goes to the front end, waiting and forwarded reads included. A
   write-queue entry counts from its allocation to its retirement, so an issued
   WR keeps its rank pending until its forwards and its discarded RMW data are
-  done.
+  done. The write queue retires the lowest freeable slot, found by a doubling
+  prefix rather than a chain, and counts it as the late free of the count,
+  because the retirement waits on the lookup of the same cycle.
 
 Scheduler and queues
 --------------------
