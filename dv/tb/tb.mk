@@ -12,7 +12,7 @@ TB_DIR := dv/tb
 TB_SOURCES := $(filter-out %selftest.cpp,$(wildcard $(TB_DIR)/*.cpp) $(wildcard dv/model/*.cpp)) \
               $(wildcard dv/tests/*.cpp)
 TB_HEADERS := $(wildcard $(TB_DIR)/*.h) $(wildcard dv/model/*.h) $(wildcard include/*.h)
-TB_RTL := $(TB_RTL_F) $(wildcard rtl/*.sv rtl/*.f rtl/models/*.sv dv/formal/*.sv dv/formal/*.f)
+TB_RTL := $(TB_RTL_F) $(wildcard rtl/*.sv rtl/*.f rtl/models/*.sv dv/formal/*_check.sv dv/formal/*_bind.sv dv/formal/*.f)
 TB_GEN := $(TB_BUILD)/gen/qz_ecc_cols.inc
 TB_INCLUDES := -I$(abspath $(TB_DIR)) -I$(abspath dv/model) -I$(abspath include) -I$(abspath $(TB_BUILD)/gen)
 TB_CFLAGS := -O2 -std=c++17 -Wall $(TB_INCLUDES)
