@@ -504,8 +504,8 @@ module qz_sched
   // comes back in the same phase of the next command, so the oldest request
   // could lose to younger ones forever. The registered candidates are known
   // at the start of the cycle, so each one that can issue is assumed to issue.
-  // ACTs of a rank are always two cycles apart, so an ACT holds back every
-  // ACT pick of its rank.
+  // ACTs of a subchannel are always two cycles apart, so an ACT holds back
+  // every ACT pick.
   logic ccd_l_block;
   logic ccd_s_block;
   logic ccd_l_wr_block;
@@ -531,7 +531,7 @@ module qz_sched
   logic wq_act_pending;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] rd_hold;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] wr_hold;
-  logic [NUM_RANKS-1:0] act_hold;
+  logic act_hold;
 
   assign rd_col_pending = serving && !write_mode_r && !i_drain && i_rd_col_cand.valid &&
       i_rd_credit_ok && !reserve[{
@@ -546,11 +546,10 @@ module qz_sched
   assign rd_act_pending = serving && !i_drain && (!write_mode_r || i_rd_row_cand.urgent) &&
       i_rd_row_cand.valid && (i_rd_row_cand.cmd == ROW_ACT);
   assign wq_act_pending = serving && i_wq_row_cand.valid && (i_wq_row_cand.cmd == ROW_ACT);
+  assign act_hold = rd_act_pending || wq_act_pending;
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      act_hold[r] = (rd_act_pending && (i_rd_row_cand.addr.rank == RANK_W'(r))) ||
-          (wq_act_pending && (i_wq_row_cand.addr.rank == RANK_W'(r)));
       for (int g = 0; g < NUM_BG; g++) begin
         logic rd_here;
         logic rmw_here;
@@ -583,6 +582,9 @@ module qz_sched
   // Keep the picks off ranks that power control holds, and off owned rows
   logic [NUM_BANK_IDX-1:0] owned;
   row_issue_t row_pick;
+  logic rh_row_pick;
+  logic rec_row_pick;
+  logic scrub_row_pick;
 
   always_comb begin
     o_can_pre = '0;
@@ -591,7 +593,7 @@ module qz_sched
     o_can_wr  = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       o_can_pre[b] = next_pre[b] && !rank_asleep[b/BANKS_PER_RANK] && !owned[b];
-      o_can_act[b] = next_act[b] && !rank_asleep[b/BANKS_PER_RANK] && !act_hold[b/BANKS_PER_RANK];
+      o_can_act[b] = next_act[b] && !rank_asleep[b/BANKS_PER_RANK] && !act_hold;
       o_can_rd[b] = next_rd[b] && !rank_asleep[b/BANKS_PER_RANK] &&
           !rd_hold[b/BANKS_PER_RANK][(b/BANKS_PER_BG)%NUM_BG];
       o_can_wr[b] = next_wr[b] && !rank_asleep[b/BANKS_PER_RANK] &&
@@ -613,6 +615,9 @@ module qz_sched
       .i_row_issue_r   (row_issue_r),
       .i_rd_credit_ok  (i_rd_credit_ok),
       .i_blk           (i_blk),
+      .i_rh_taken      (o_rh_row_take),
+      .i_rec_taken     (o_rec_row_take),
+      .i_scrub_taken   (o_scrub_row_take),
       .i_rd_col_cand   (i_rd_col_cand),
       .i_rd_row_cand   (i_rd_row_cand),
       .i_wr_col_cand   (i_wr_col_cand),
@@ -663,9 +668,9 @@ module qz_sched
       .o_scrub_col_take(o_scrub_col_take),
       .o_rd_row_take   (o_rd_row_take),
       .o_wq_row_take   (o_wq_row_take),
-      .o_rh_row_take   (o_rh_row_take),
-      .o_rec_row_take  (o_rec_row_take),
-      .o_scrub_row_take(o_scrub_row_take),
+      .o_rh_row_take   (rh_row_pick),
+      .o_rec_row_take  (rec_row_pick),
+      .o_scrub_row_take(scrub_row_pick),
       .o_ref_take      (ref_take),
       .o_pwr_take      (pwr_take),
       .o_owned         (owned),
@@ -675,15 +680,25 @@ module qz_sched
 
   // Register the row command
   // The PHY, the tables and the queues all take the row command from here, a
-  // cycle after its pick, so the pick path ends in this register.
+  // cycle after its pick, so the pick path ends in this register. The
+  // tracker, the recovery engine and the scrubber form their requests from
+  // the bank table and tell their own commands from the broadcast, so their
+  // row takes are given with row_issue_r. The queues' takes stay in the pick
+  // cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      row_issue_r     <= '0;
-      row_issue_r.cmd <= ROW_NOP;
-      host_row_r      <= 1'b0;
+      row_issue_r      <= '0;
+      row_issue_r.cmd  <= ROW_NOP;
+      host_row_r       <= 1'b0;
+      o_rh_row_take    <= 1'b0;
+      o_rec_row_take   <= 1'b0;
+      o_scrub_row_take <= 1'b0;
     end else begin
-      row_issue_r <= row_pick;
-      host_row_r  <= o_rd_row_take || o_wq_row_take;
+      row_issue_r      <= row_pick;
+      host_row_r       <= o_rd_row_take || o_wq_row_take;
+      o_rh_row_take    <= rh_row_pick;
+      o_rec_row_take   <= rec_row_pick;
+      o_scrub_row_take <= scrub_row_pick;
     end
   end
 
@@ -764,6 +779,17 @@ module qz_sched
       ({col_issue_r.rank, col_issue_r.bg, col_issue_r.bank} !=
        {row_issue_r.rank, row_issue_r.bg, row_issue_r.bank}))
   else $error("row and column command to one bank in one PHY cycle");
+
+  // Start no earlier than two cycles after the enable, when every value two
+  // settle registers behind the timing inputs has settled
+  a_settled_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r != ST_IDLE) && (state_r != ST_INIT_WAIT) && ($past(
+      state_r
+  ) == ST_INIT_WAIT) |-> $past(
+      i_enable, 2
+  ))
+  else $error("scheduler started before its derived timing values settled");
 
   a_no_start_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain && !started |->

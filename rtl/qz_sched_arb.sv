@@ -18,6 +18,9 @@ module qz_sched_arb
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                             i_rd_credit_ok,
     input  line_bcast_t                                      i_blk,
+    input  logic                                             i_rh_taken,
+    input  logic                                             i_rec_taken,
+    input  logic                                             i_scrub_taken,
     // The row of a column request is checked here, the column of a row request is not
     /* verilator lint_off UNUSEDSIGNAL */
     input  col_cand_t                                        i_rd_col_cand,
@@ -143,16 +146,21 @@ module qz_sched_arb
 
   // Mask the banks of the registered row command
   // The tables show the command in row_issue_r only from the next cycle, so
-  // in this cycle every command to the banks it acts on, and every ACT to the
-  // rank of an ACT, is refused. The decode reads the register alone.
+  // in this cycle every command to the banks it acts on is refused. An ACT
+  // also refuses every ACT of the subchannel, so the tracker counts each ACT
+  // before the next is picked, and a REFsb every ACT and REFsb of its rank.
+  // The decode reads the register alone.
   logic [NUM_BANK_IDX-1:0] mask_bank;
-  logic [NUM_RANKS-1:0] mask_act_rank;
+  logic mask_act;
+  logic [NUM_RANKS-1:0] mask_refsb_rank;
   logic [NUM_RANKS-1:0] mask_rank;
   logic [NUM_RANKS-1:0][BANKS_PER_BG-1:0] mask_index;
 
+  assign mask_act = (i_row_issue_r.cmd == ROW_ACT);
+
   always_comb begin
     mask_bank = '0;
-    mask_act_rank = '0;
+    mask_refsb_rank = '0;
     mask_rank = '0;
     mask_index = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -170,7 +178,7 @@ module qz_sched_arb
       endcase
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
-      mask_act_rank[r] = (i_row_issue_r.cmd == ROW_ACT) && (i_row_issue_r.rank == RANK_W'(r));
+      mask_refsb_rank[r] = (i_row_issue_r.cmd == ROW_REFSB) && (i_row_issue_r.rank == RANK_W'(r));
       mask_rank[r] = |mask_bank[r*BANKS_PER_RANK+:BANKS_PER_RANK];
       for (int g = 0; g < NUM_BG; g++) begin
         for (int i = 0; i < BANKS_PER_BG; i++) begin
@@ -188,12 +196,12 @@ module qz_sched_arb
 
   always_comb begin
     for (int b = 0; b < NUM_BANK_IDX; b++) begin
-      logic act_rank;
-      act_rank = 1'b0;
+      logic refsb_rank;
+      refsb_rank = 1'b0;
       if (b < NUM_BANKS) begin
-        act_rank = mask_act_rank[b/BANKS_PER_RANK];
+        refsb_rank = mask_refsb_rank[b/BANKS_PER_RANK];
       end
-      can_act[b] = i_can_act[b] && !mask_bank[b] && !act_rank;
+      can_act[b] = i_can_act[b] && !mask_bank[b] && !mask_act && !refsb_rank;
       can_pre[b] = i_can_pre[b] && !mask_bank[b];
       can_rd[b]  = i_can_rd[b] && !mask_bank[b];
       can_wr[b]  = i_can_wr[b] && !mask_bank[b];
@@ -543,7 +551,8 @@ module qz_sched_arb
       expired = (own_age_r[b] >= i_own_limit);
       own_valid_nxt[b] = own_valid_r[b] && i_bank_state[b].open && !col_done && !drain_off &&
           !expired;
-      if (own_set_r && (issue_bank == bank_idx_t'(b))) begin
+      if (own_set_r && (issue_bank == bank_idx_t'(b)) && !(i_drain && (own_set_src_r != OWN_WQ)))
+      begin
         own_valid_nxt[b] = 1'b1;
       end
     end
@@ -699,10 +708,13 @@ module qz_sched_arb
   logic wq_row_ok;
   logic scrub_row_ok;
 
-  assign rh_row_ok = i_serving && row_req_ok(
+  // The tracker, the recovery engine and the scrubber see their row take a
+  // cycle after the pick, beside the broadcast, and present the same request
+  // in that cycle, which is refused.
+  assign rh_row_ok = i_serving && !i_rh_taken && row_req_ok(
       i_rh_row.valid, i_rh_row.cmd, i_rh_row.addr, rh_act_ok, rh_pre_ok, rh_col_here
   );
-  assign rec_row_ok = i_serving && row_req_ok(
+  assign rec_row_ok = i_serving && !i_rec_taken && row_req_ok(
       i_rec_row.valid, i_rec_row.cmd, i_rec_row.addr, rec_act_ok, rec_pre_ok, rec_col_here
   );
   assign rd_row_ok = i_serving && !i_drain && (!i_write_mode || i_rd_row_cand.urgent) && row_req_ok(
@@ -721,7 +733,7 @@ module qz_sched_arb
       host_pre_ok,
       wq_col_here
   );
-  assign scrub_row_ok = i_serving && !i_drain && row_req_ok(
+  assign scrub_row_ok = i_serving && !i_drain && !i_scrub_taken && row_req_ok(
       i_scrub_row.valid, i_scrub_row.cmd, i_scrub_row.addr, low_act_ok, scrub_pre_ok, scrub_col_here
   );
 
@@ -762,7 +774,9 @@ module qz_sched_arb
         ROW_PRESB:
         ref_ok[r] = i_can_presb[r][i_ref_index[r]] && !col_index && !index_masked &&
             (i_ref_forced[r] || !index_held);
-        ROW_REFSB: ref_ok[r] = i_can_refsb[r][i_ref_index[r]] && !col_index && !index_masked;
+        ROW_REFSB:
+        ref_ok[r] = i_can_refsb[r][i_ref_index[r]] && !col_index && !index_masked &&
+            !mask_refsb_rank[r];
         default: ref_ok[r] = 1'b0;
       endcase
       ref_ok[r] = ref_ok[r] && i_ref_valid[r] && !i_asleep[r];
@@ -961,10 +975,14 @@ module qz_sched_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_bank |-> !mask_bank[row_bank])
   else $error("row command to bank %0d in the cycle after a row command to it", row_bank);
 
-  a_mask_act_rank :
+  a_mask_act :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_act |-> !mask_act)
+  else $error("ACT in the cycle after another ACT");
+
+  a_mask_refsb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      row_is_act |-> !mask_act_rank[o_row_pick.rank])
-  else $error("ACT to rank %0d in the cycle after another ACT to it", o_row_pick.rank);
+      (row_is_act || (o_row_pick.cmd == ROW_REFSB)) |-> !mask_refsb_rank[o_row_pick.rank])
+  else $error("ACT or REFsb to rank %0d in the cycle after its REFsb", o_row_pick.rank);
 
   a_mask_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

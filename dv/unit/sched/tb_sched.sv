@@ -74,16 +74,22 @@ module tb_sched;
   col_issue_t col_issue;
   aux_row_t rh_row;
   logic rh_row_take;
+  logic rh_row_take_port;
+  logic rh_pick_prev;
   logic [NUM_BANK_IDX-1:0] rh_act_block;
   logic rh_mitig_only;
   logic rh_ready;
   aux_row_t rec_row;
   logic rec_row_take;
+  logic rec_row_take_port;
+  logic rec_pick_prev;
   aux_col_t rec_col;
   logic rec_col_take;
   line_bcast_t rec_hold;
   aux_row_t scrub_row;
   logic scrub_row_take;
+  logic scrub_row_take_port;
+  logic scrub_pick_prev;
   aux_col_t scrub_col;
   logic scrub_col_take;
   line_bcast_t blk;
@@ -139,17 +145,17 @@ module tb_sched;
       .o_row_issue      (row_issue_port),
       .o_col_issue      (col_issue),
       .i_rh_row         (rh_row),
-      .o_rh_row_take    (rh_row_take),
+      .o_rh_row_take    (rh_row_take_port),
       .i_rh_act_block   (rh_act_block),
       .i_rh_mitig_only  (rh_mitig_only),
       .i_rh_ready       (rh_ready),
       .i_rec_row        (rec_row),
-      .o_rec_row_take   (rec_row_take),
+      .o_rec_row_take   (rec_row_take_port),
       .i_rec_col        (rec_col),
       .o_rec_col_take   (rec_col_take),
       .i_rec_hold       (rec_hold),
       .i_scrub_row      (scrub_row),
-      .o_scrub_row_take (scrub_row_take),
+      .o_scrub_row_take (scrub_row_take_port),
       .i_scrub_col      (scrub_col),
       .o_scrub_col_take (scrub_col_take),
       .i_blk            (blk),
@@ -165,13 +171,24 @@ module tb_sched;
   // The row command reaches row_issue_r, and so the PHY, a cycle after its
   // pick, beside the column command of the same pick, so the timing checks
   // below follow the picks and the port is checked against the pick before.
+  // The row takes of the tracker, the recovery engine and the scrubber are
+  // given with row_issue_r, so these picks are read inside the DUT as well
   assign row_issue = u_dut.row_pick;
+  assign rh_row_take = u_dut.rh_row_pick;
+  assign rec_row_take = u_dut.rec_row_pick;
+  assign scrub_row_take = u_dut.scrub_row_pick;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      row_pick_prev <= '0;
+      row_pick_prev   <= '0;
+      rh_pick_prev    <= 1'b0;
+      rec_pick_prev   <= 1'b0;
+      scrub_pick_prev <= 1'b0;
     end else begin
-      row_pick_prev <= row_issue;
+      row_pick_prev   <= row_issue;
+      rh_pick_prev    <= rh_row_take;
+      rec_pick_prev   <= rec_row_take;
+      scrub_pick_prev <= scrub_row_take;
     end
   end
 
@@ -905,9 +922,13 @@ module tb_sched;
         int'(scrub_row_take) > 1) begin
       fail("two row takes");
     end
-    check_aux_row("tracker", rh_row_take, rh_row);
-    check_aux_row("recovery", rec_row_take, rec_row);
-    check_aux_row("scrub", scrub_row_take, scrub_row);
+    check_aux_row("tracker", rh_row_take_port, rh_row);
+    check_aux_row("recovery", rec_row_take_port, rec_row);
+    check_aux_row("scrub", scrub_row_take_port, scrub_row);
+    if (rh_row_take_port != rh_pick_prev || rec_row_take_port != rec_pick_prev ||
+        scrub_row_take_port != scrub_pick_prev) begin
+      fail("requester row take differs from the row pick of the cycle before");
+    end
     if (rd_row_take && (row_issue.cmd != rd_row_cand.cmd || row_issue.row != rd_row_cand.addr.row ||
                         {row_issue.rank, row_issue.bg, row_issue.bank} !=
                         {rd_row_cand.addr.rank, rd_row_cand.addr.bg, rd_row_cand.addr.bank})) begin
@@ -931,9 +952,12 @@ module tb_sched;
     end
   endtask
 
+  // A requester's take comes with its command in row_issue_r, while it still
+  // presents the request that was picked
   task automatic check_aux_row(input string who, input logic take, input aux_row_t req);
-    if (take && (!req.valid || row_issue.cmd != req.cmd || row_issue.row != req.addr.row ||
-                 {row_issue.rank, row_issue.bg, row_issue.bank} !=
+    if (take && (!req.valid || row_issue_port.cmd != req.cmd ||
+                 row_issue_port.row != req.addr.row ||
+                 {row_issue_port.rank, row_issue_port.bg, row_issue_port.bank} !=
                  {req.addr.rank, req.addr.bg, req.addr.bank})) begin
       fail({who, " row command does not match its request"});
     end
@@ -1278,7 +1302,7 @@ module tb_sched;
       counted_until[bank_index(int'(row_issue.rank), int'(row_issue.bg), int'(row_issue.bank))] =
           cycle + 4;
     end
-    if (rh_row_take && (rh_row.cmd == ROW_ACT || rh_job.step % 2 == 1)) rh_job.step++;
+    if (rh_row_take_port && (rh_row.cmd == ROW_ACT || rh_job.step % 2 == 1)) rh_job.step++;
     if (rec_col_take) begin
       rec_job.wait_until = cycle +
           ((rec_col.cmd == COL_RD) ? longint'(aux_range(3, 12)) : longint'(timing.wl) + 2);
@@ -1373,6 +1397,18 @@ module tb_sched;
       end
     end
 
+    // Hold a request picked in this cycle until its take arrives, as the
+    // requesters do, whose bank table does not yet show the command
+    if (rh_row_take) rh_row_nxt = rh_row;
+    if (rec_row_take) begin
+      rec_row_nxt = rec_row;
+      rec_col_nxt = '0;
+    end
+    if (scrub_row_take) begin
+      scrub_row_nxt = scrub_row;
+      scrub_col_nxt = '0;
+    end
+
     drain_idle_nxt = drain && !rec_job.active && !rh_job.active &&
         cycle >= last_wr_cycle + longint'(timing.wl) + 2;
     for (int s = 0; s < SLOTS; s++) if (wq[s].valid) drain_idle_nxt = 1'b0;
@@ -1385,6 +1421,11 @@ module tb_sched;
     b = int'({q.addr.rank, q.addr.bg, q.addr.bank});
     if (!q.valid || !u_dut.serving || u_dut.rank_asleep[q.addr.rank]) return 1'b0;
     if (col_issue.valid && int'({col_issue.rank, col_issue.bg, col_issue.bank}) == b) return 1'b0;
+    if (acts_on(row_issue_port, b)) return 1'b0;
+    if (q.cmd == ROW_ACT && (row_issue_port.cmd == ROW_ACT || (row_issue_port.cmd == ROW_REFSB &&
+                                                               row_issue_port.rank == q.addr.rank))) begin
+      return 1'b0;
+    end
     if (q.cmd == ROW_ACT) return u_dut.can_act[b];
     if (q.cmd == ROW_PRE) return u_dut.can_pre[b];
     return 1'b0;
@@ -1431,8 +1472,9 @@ module tb_sched;
     endcase
   endfunction
 
-  // Nothing is picked for a bank in the cycle after a row command to it, and
-  // no ACT in the cycle after an ACT of its rank
+  // Nothing is picked for a bank in the cycle after a row command to it, no
+  // ACT in the cycle after an ACT, and no ACT or REFsb of a rank in the cycle
+  // after its REFsb
   task automatic check_mask();
     row_issue_t held;
     held = row_issue_port;
@@ -1451,8 +1493,13 @@ module tb_sched;
           break;
         end
       end
-      if (row_issue.cmd == ROW_ACT && held.cmd == ROW_ACT && row_issue.rank == held.rank) begin
-        fail($sformatf("ACT to rank %0d a cycle after another ACT to it", row_issue.rank));
+      if (row_issue.cmd == ROW_ACT && held.cmd == ROW_ACT) begin
+        fail("ACT a cycle after another ACT of the subchannel");
+      end
+      if ((row_issue.cmd == ROW_ACT || row_issue.cmd == ROW_REFSB) && held.cmd == ROW_REFSB &&
+          row_issue.rank == held.rank) begin
+        fail($sformatf("%s to rank %0d a cycle after its REFsb", row_issue.cmd.name(),
+                       row_issue.rank));
       end
     end
   endtask
@@ -1563,8 +1610,8 @@ module tb_sched;
     end
 
     // Fixed priorities of the tracker and the recovery engine
-    rh_ok = aux_row_eligible(rh_row);
-    rec_ok = aux_row_eligible(rec_row) &&
+    rh_ok = aux_row_eligible(rh_row) && !rh_row_take_port;
+    rec_ok = aux_row_eligible(rec_row) && !rec_row_take_port &&
         !rh_act_block[{rec_row.addr.rank, rec_row.addr.bg, rec_row.addr.bank}] &&
         !(rh_mitig_only && rec_row.cmd == ROW_ACT);
     if (rh_ok && !rh_row_take && (rec_row_take || rd_row_take || wq_row_take || scrub_row_take)) begin
