@@ -495,8 +495,9 @@ Timing registers
 Every DRAM timing is a register in controller cycles. A register value ``N``
 means that the later command may be placed no earlier than ``N`` cycles after
 the cycle of the earlier one. A command to a bank or rank is placed at least
-two cycles after a row command to it, so the values 0 and 1 of a timing that
-starts at a row command act as 2. The device model checks the same constraints in
+two cycles after a row command to it, and two ACTs of a subchannel at least
+two cycles apart, so the values 0 and 1 of a timing that starts at a row
+command act as 2. The device model checks the same constraints in
 DRAM clocks from the phase positions (row commands at phase 0, column commands
 at phase 2).
 

@@ -124,8 +124,10 @@ Scheduler and queues
 Each queue picks its own candidates with an age matrix, from look-ahead
 eligibility vectors that give the state of the next cycle. A pick is
 registered, so the scheduler sees it one cycle later and checks it again
-against the exact eligibility of that cycle, which includes every command
-issued before it, so no programmed timing can be violated. A queue excludes
+against the exact eligibility of that cycle, which counts the waits of every
+command picked before it, together with the mask of the row command in
+``row_issue_r`` (see Row issue pipeline), so no programmed timing can be
+violated. A queue excludes
 its registered candidate from the next pick, and keeps an untaken candidate
 while the next pick finds nothing, so a request is never passed over only
 because it was picked in the cycle of a blocking command. A row-hit bit counts
@@ -234,11 +236,16 @@ outstanding.
 Row issue pipeline
 ~~~~~~~~~~~~~~~~~~
 
-The row pick, in cycle ``t``, ends at ``row_issue_r``. The take of the
-winning requester (``*_row_take``) is still given in cycle ``t``, so every
-requester advances in the cycle of its pick. Everything that follows the row
-state of the DRAM takes the command from ``row_issue_r`` in cycle ``t + 1``
-and shows it from ``t + 2``:
+The row pick, in cycle ``t``, ends at ``row_issue_r``. The row takes of the
+queues (``rd_row_take``, ``wq_row_take``) are still given in cycle ``t``, so
+a queue advances in the cycle of its pick. The tracker, the recovery engine
+and the scrubber form their requests from the bank table and the tracker
+tells its own ACTs from the broadcast, so their row takes (``rh_row_take``,
+``rec_row_take``, ``scrub_row_take``) are registered and given in ``t + 1``,
+beside ``row_bcast``. In ``t + 1`` such a requester still presents the
+request that was picked, and the scheduler refuses it. Everything that
+follows the row state of the DRAM takes the command from ``row_issue_r`` in
+cycle ``t + 1`` and shows it from ``t + 2``:
 
 * the bank table and the rank timing in ``qz_bank_timing`` and
   ``qz_rank_timing``, the refresh machines, the power control and the row
@@ -270,8 +277,13 @@ so the scheduler's issue check masks, in that cycle only:
 
 * every row or column command to a bank that the registered command acts on
   (the bank of an ACT or PRE, the same bank of every group for PREsb and
-  REFsb, every bank of the rank for PREab, REFab, SRE, SRX, PDE and PDX);
-* every ACT to the rank of a registered ACT.
+  REFsb, every bank of the rank for PREab, REFab, SRE, SRX, PDE and PDX),
+  where a rank-wide command, PREsb or REFsb is refused when the registered
+  command acts on any of its banks;
+* every ACT of the subchannel, of any rank, after a registered ACT, so the
+  ACT picks of a subchannel are at least two cycles apart and the tracker
+  counts each ACT before the next one is picked;
+* every ACT and REFsb to the rank of a registered REFsb.
 
 The mask is decoded from ``row_issue_r`` alone, a register, so it adds no
 logic between a candidate and the pick. The earliest later command to the
@@ -283,7 +295,10 @@ below 2 meets, so these values are served as 2 and none is refused.
 The row command reaches the PHY in the same cycle as before. A read that
 needs an ACT waits one cycle more for its row-hit bit, which matters only
 when ``T_RCD`` is 2 or less: its column command is picked at
-``t + max(T_RCD, 3)`` instead of ``t + max(T_RCD, 2)``. With the reference
+``t + max(T_RCD, 3)`` instead of ``t + max(T_RCD, 2)``. For the same reason
+a requester's ACT after its PRE, and its PRE after its ACT, come at
+``t + max(T, 3)`` for ``T_RP`` and ``T_RAS``, because it forms them from a
+table that shows the earlier command from ``t + 2``. With the reference
 timing set the read latency of an idle controller does not change.
 
 Look-ahead vectors (``can_*``) and ``bank_state`` come from the table
@@ -291,12 +306,13 @@ registers. The vectors count the waits of the command in ``row_issue_r`` but,
 like ``bank_state``, not its change of the open row. A candidate formed from
 them is checked again in its issue cycle, when the tables hold the command. A queue drops its registered column candidate when
 ``row_bcast`` closes or opens the candidate's bank, and forms it again from
-the updated row-hit bits. ``row_bcast`` reaches the queues at least one
-cycle before any ACT that could open the bank on another row, so a kept
-candidate never meets a different open row. A requester of the other units
-that forms its request from ``bank_state`` may see its own ACT as not yet
-issued for one cycle; the mask and the tables refuse the repeated ACT, and
-the requester forms its column request from the next table state.
+the updated row-hit bits. An auto-precharge closes a bank without a
+broadcast, but the ACT that opens the bank again on another row is
+broadcast in the cycle in which the mask refuses every command to the bank,
+so a kept candidate is dropped before it can meet a different open row.
+The tracker, the recovery engine and the scrubber rest in the cycle after
+their take, so their next request is formed from a table that shows their
+command.
 
 Candidates before the arbitration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -367,7 +383,10 @@ is summed in two register steps as well. The timing
 registers are locked while ``CTRL.ENABLE`` is 1, and an APB access takes two
 cycles, so every derived value has settled before the access that sets
 ``CTRL.ENABLE`` ends. Configuration inputs of ``qz_subch`` that come from
-locked registers are registered once on entry.
+locked registers are registered once on entry. The scheduler picks its first
+command no earlier than two cycles after the enable reaches it, so every
+value two settle registers behind its timing inputs has settled, provided
+the enable passes as many entry registers as the timing values.
 
 Read return
 -----------
@@ -457,8 +476,9 @@ queue, write queue or scrubber), the entry index of the queue's candidate and
 an age count. The ACT of one of these requesters sets them from
 ``row_issue_r``, with the requester and entry index registered at its take. They
 clear in the cycle after the owner's column take (the same requester and
-index, to the same bank), after the bank state shows the bank closed, after
-``drain`` rises for a read or scrub owner, and when the age reaches
+index, to the same bank), after the bank state shows the bank closed, while
+``drain`` is high for a read or scrub owner, which is then not set either,
+and when the age reaches
 ``T_RCD + T_MAX + 8``. ``qz_sched`` registers the longest timing and forms the
 limit from it a cycle later. The owned bits stop the PREs of the host queues
 and the scrubber in the issue check, mask ``can_pre`` and count as held banks
@@ -540,7 +560,8 @@ so the result always belongs to the step that waits for it. It drives
 ``rec_hold`` for the line's bank from ``READ`` to the take of the
 ``RESTORE`` WR, waits for read data included. Its requests are formed from
 the bank table of the previous cycle, and none is presented in the cycle
-after a take, so that the table already shows the command. ``iso_busy`` is
+after a take, so that the table already shows the command. Its row take
+comes a cycle after the pick, with the command in ``row_issue_r``. ``iso_busy`` is
 high while an isolation runs or is queued, from the cycle after a request is
 queued to the release, and the queues read it to choose between poison and
 waiting. ``iso_done`` is high in the release cycle, in which ``blk`` is
@@ -692,7 +713,8 @@ outstanding.
 Each rank is idle, wants a read, has one out, or waits after an isolation
 request. A round sets every rank to want a read. The requests are formed again
 each cycle from the bank table and registered, the lowest rank first on each
-port, and a port rests for one cycle after its take. A PRE waits for the
+port, and a port rests for one cycle after its take. The row take comes a
+cycle after the pick, with the command in ``row_issue_r``. A PRE waits for the
 queues' hits (``bank_has_hit``) until the rank has wanted its read for more
 than ``STARVE_CAP`` cycles. The column request is dropped in the cycle of a
 matching ``blk``, and both requests are dropped in every cycle of drain mode
@@ -759,7 +781,8 @@ the epoch of ``t + 2``. The sweep requests of a verdict are registered and
 join the pending list one cycle later, so the eviction choice and the list
 update fall in separate cycles. The free places of the trigger queue count the running
 trigger until its last PRE. The tracker tells its own sweep ACTs from the
-take, so a tracker ACT is never issued without its take.
+take, which comes with the broadcast of the ACT, so a tracker ACT is never
+issued without its take.
 
 Power control and ADR
 ---------------------
