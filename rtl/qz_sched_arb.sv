@@ -311,6 +311,43 @@ module qz_sched_arb
     end
   end
 
+  // Follow the ACTs of other requesters that the tracker is still counting
+  // The tracker holds the bank of such an ACT from the cycle after its
+  // broadcast until its verdict, four cycles, to keep further ACTs off it. It
+  // has opened no row there, so a column command to the bank may still carry
+  // auto-precharge. Without this the read of an ACT at the reference T_RCD
+  // would always lose it.
+  localparam int COUNT_CYCLES = 4;
+
+  logic [COUNT_CYCLES-1:0] count_valid_r;
+  bank_idx_t [COUNT_CYCLES-1:0] count_bank_r;
+  logic [NUM_BANK_IDX-1:0] counting;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_valid_r <= '0;
+    end else begin
+      count_valid_r <= {
+        count_valid_r[COUNT_CYCLES-2:0], (i_row_issue_r.cmd == ROW_ACT) && !i_rh_taken
+      };
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    count_bank_r <= {
+      count_bank_r[COUNT_CYCLES-2:0], {i_row_issue_r.rank, i_row_issue_r.bg, i_row_issue_r.bank}
+    };
+  end
+
+  always_comb begin
+    counting = '0;
+    for (int k = 0; k < COUNT_CYCLES; k++) begin
+      if (count_valid_r[k]) begin
+        counting[count_bank_r[k]] = 1'b1;
+      end
+    end
+  end
+
   // Find the auto-precharge of each column request
   // Each request looks up its own bank, beside its check, so the issued
   // command only selects a finished bit. Auto-precharge needs no other hit on
@@ -319,6 +356,7 @@ module qz_sched_arb
   // kept off their banks.
   logic [NUM_BANK_IDX-1:0] rq_hit_live;
   logic [NUM_BANK_IDX-1:0] scrub_owned;
+  logic [NUM_BANK_IDX-1:0] ap_held;
   logic [NUM_BANK_IDX-1:0] ap_kept;
   logic rd_ap;
   logic rmw_ap;
@@ -334,7 +372,8 @@ module qz_sched_arb
     end
   end
 
-  assign ap_kept = held | scrub_owned;
+  assign ap_held = (i_rh_act_block & ~counting) | held_rec;
+  assign ap_kept = ap_held | scrub_owned;
   assign rd_ap = !i_rq_hit_multi[rd_col_bank] && !i_wq_hit_any[rd_col_bank] &&
       !ap_kept[rd_col_bank] && i_ap_rd_ok[rd_col_bank];
   assign rmw_ap = !i_wq_hit_multi[rmw_col_bank] && !rq_hit_live[rmw_col_bank] &&
@@ -345,7 +384,7 @@ module qz_sched_arb
       !ap_kept[rec_col_bank] &&
       ((i_rec_col.cmd == COL_WR) ? i_ap_wr_ok[rec_col_bank] : i_ap_rd_ok[rec_col_bank]);
   assign scrub_ap = !rq_hit_live[scrub_col_bank] && !i_wq_hit_any[scrub_col_bank] &&
-      !held[scrub_col_bank] && i_ap_rd_ok[scrub_col_bank];
+      !ap_held[scrub_col_bank] && i_ap_rd_ok[scrub_col_bank];
 
   // Form the column command
   bank_idx_t col_bank;
@@ -1064,9 +1103,17 @@ module qz_sched_arb
           ((o_row_pick.cmd == ROW_PRESB) && (o_row_pick.rank == bank[BANK_IDX_W-1-:RANK_W]) &&
            (o_row_pick.bank == bank[BANK_W-1:0])) ||
           ((o_row_pick.cmd == ROW_PREAB) && (o_row_pick.rank == bank[BANK_IDX_W-1-:RANK_W])) ||
-          (o_col_issue.valid && o_col_issue.ap && (col_bank == bank));
+          (o_col_issue.valid && o_col_issue.ap && (col_bank == bank) && !counting[b]);
     end
   end
+
+  // An auto-precharge closes a bank that the tracker holds only while it
+  // counts the ACT of another requester
+  a_ap_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_issue.valid && o_col_issue.ap |->
+      !held_rec[col_bank] && (!i_rh_act_block[col_bank] || counting[col_bank]))
+  else $error("auto-precharge on bank %0d that the tracker or the recovery engine holds", col_bank);
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_checks
     a_held_kept :

@@ -505,6 +505,13 @@ module tb_sched;
                                (int'({rec_hold.addr.rank, rec_hold.addr.bg, rec_hold.addr.bank}) == b));
   endfunction
 
+  // Held banks that keep auto-precharge off: while the tracker counts the ACT
+  // of another requester to a bank, it has no row of its own there
+  function automatic bit ap_held_bank(input int b);
+    return (rh_hold_ap[b] && !rh_host_count[b]) || (rec_hold.valid &&
+                             (int'({rec_hold.addr.rank, rec_hold.addr.bg, rec_hold.addr.bank}) == b));
+  endfunction
+
   function automatic int host_entries_of_rank(input int r);
     int n;
     n = 0;
@@ -764,9 +771,9 @@ module tb_sched;
       // Close the row exactly when no other queued request hits it
       // A held bank stays as its owner left it
       if (ci.ap && other_hit) fail($sformatf("auto-precharge on bank %0d with other hits", b));
-      if (ci.ap && held_bank(b)) fail($sformatf("auto-precharge on held bank %0d", b));
+      if (ci.ap && ap_held_bank(b)) fail($sformatf("auto-precharge on held bank %0d", b));
       if (ci.ap && scrub_owned(b)) fail($sformatf("auto-precharge on bank %0d that a scrub read owns", b));
-      if (!ci.ap && !other_hit && ap_legal && !held_bank(b) && !scrub_owned(b)) begin
+      if (!ci.ap && !other_hit && ap_legal && !ap_held_bank(b) && !scrub_owned(b)) begin
         fail($sformatf("auto-precharge missed on bank %0d", b));
       end
       if (ci.ap) begin
@@ -1197,6 +1204,12 @@ module tb_sched;
   job_t rec_job;
   job_t scrub_job;
   longint counted_until[NUM_BANK_IDX];
+  longint counted_rh_until[NUM_BANK_IDX];
+  longint counted_host_until[NUM_BANK_IDX];
+  logic [NUM_BANK_IDX-1:0] rh_host_count;
+  logic [NUM_BANK_IDX-1:0] rh_host_count_nxt;
+  logic [NUM_BANK_IDX-1:0] rh_hold_ap;
+  logic [NUM_BANK_IDX-1:0] rh_hold_ap_nxt;
   aux_row_t rh_row_nxt;
   aux_row_t rec_row_nxt;
   aux_col_t rec_col_nxt;
@@ -1298,9 +1311,14 @@ module tb_sched;
 
   // Advance the jobs by their takes
   task automatic apply_aux_takes();
-    if (row_issue.cmd == ROW_ACT) begin
-      counted_until[bank_index(int'(row_issue.rank), int'(row_issue.bg), int'(row_issue.bank))] =
-          cycle + 4;
+    // The tracker counts an ACT from its broadcast and holds the bank until
+    // its verdict, four cycles later
+    if (row_issue_port.cmd == ROW_ACT) begin
+      int k;
+      k = bank_index(int'(row_issue_port.rank), int'(row_issue_port.bg), int'(row_issue_port.bank));
+      counted_until[k] = cycle + 4;
+      if (rh_row_take_port) counted_rh_until[k] = cycle + 4;
+      else counted_host_until[k] = cycle + 4;
     end
     if (rh_row_take_port && (rh_row.cmd == ROW_ACT || rh_job.step % 2 == 1)) rh_job.step++;
     if (rec_col_take) begin
@@ -1349,7 +1367,11 @@ module tb_sched;
     scrub_col_nxt = '0;
     rec_hold_nxt = '0;
     rh_mitig_only_nxt = 1'b0;
-    for (int k = 0; k < NUM_BANK_IDX; k++) rh_act_block_nxt[k] = cycle < counted_until[k];
+    for (int k = 0; k < NUM_BANK_IDX; k++) begin
+      rh_act_block_nxt[k] = cycle < counted_until[k];
+      rh_hold_ap_nxt[k] = cycle < counted_rh_until[k];
+      rh_host_count_nxt[k] = cycle < counted_host_until[k];
+    end
 
     // Tracker: ACT and PRE pairs on neighbour rows, bank held throughout
     if (rh_job.active) begin
@@ -1363,6 +1385,7 @@ module tb_sched;
     if (rh_job.active) begin
       b = job_bank(rh_job);
       rh_act_block_nxt[b] = 1'b1;
+      rh_hold_ap_nxt[b] = 1'b1;
       rh_mitig_only_nxt = rh_job.flag;
       rh_row_nxt.valid = 1'b1;
       rh_row_nxt.cmd = cb[b].open ? ROW_PRE : ROW_ACT;
@@ -1782,6 +1805,8 @@ module tb_sched;
     rd_credit_ok  <= rd_credit_nxt;
     rh_row        <= rh_row_nxt;
     rh_act_block  <= rh_act_block_nxt;
+    rh_hold_ap    <= rh_hold_ap_nxt;
+    rh_host_count <= rh_host_count_nxt;
     rh_mitig_only <= rh_mitig_only_nxt;
     rec_row       <= rec_row_nxt;
     rec_col       <= rec_col_nxt;
@@ -2123,7 +2148,13 @@ module tb_sched;
     rh_job.active = 1'b0;
     rec_job.active = 1'b0;
     scrub_job.active = 1'b0;
-    for (int b = 0; b < NUM_BANK_IDX; b++) counted_until[b] = 0;
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      counted_until[b] = 0;
+      counted_rh_until[b] = 0;
+      counted_host_until[b] = 0;
+    end
+    rh_hold_ap_nxt = '0;
+    rh_host_count_nxt = '0;
     rh_row_nxt = '0;
     rec_row_nxt = '0;
     rec_col_nxt = '0;
