@@ -461,7 +461,14 @@ a non-forced refresh and PDE. The column slot goes to the recovery engine,
 then the host queues, then the scrubber. A held bank (``rh_act_block``,
 ``rec_hold``) takes no ACT or PRE from a lower requester, and a column
 command of a lower requester to a held bank carries no auto-precharge, so a
-held bank stays as its owner left it. ``rh_mitig_only`` stops the ACTs of
+held bank stays as its owner left it. The tracker also holds the bank of
+every other requester's ACT from the cycle after its broadcast until its
+verdict, four cycles later. It has opened no row there, so a column command
+to such a bank keeps its auto-precharge, and ``qz_sched_arb`` follows these
+ACTs itself to tell this hold from the others. Without this, the read that
+follows an ACT at the reference ``T_RCD`` would always lose its
+auto-precharge, because the broadcast comes a cycle after the pick.
+``rh_mitig_only`` stops the ACTs of
 every requester but the tracker. The scheduler tells each requester its take
 with ``*_take`` and gives the tracker every issued ACT through the row
 broadcast.
