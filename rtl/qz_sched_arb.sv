@@ -216,6 +216,7 @@ module qz_sched_arb
   } own_src_e;
 
   logic [NUM_BANK_IDX-1:0] own_valid_r;
+  logic [NUM_BANK_IDX-1:0] own_live;
   own_src_e [NUM_BANK_IDX-1:0] own_src_r;
   logic [NUM_BANK_IDX-1:0][WQ_IDX_W-1:0] own_idx_r;
 
@@ -368,7 +369,7 @@ module qz_sched_arb
 
   always_comb begin
     for (int b = 0; b < NUM_BANK_IDX; b++) begin
-      scrub_owned[b] = own_valid_r[b] && (own_src_r[b] == OWN_SCRUB);
+      scrub_owned[b] = own_live[b] && (own_src_r[b] == OWN_SCRUB);
     end
   end
 
@@ -624,6 +625,13 @@ module qz_sched_arb
 
   assign o_owned = own_valid_r;
 
+  // Drop read and scrub owners in every cycle of a drain, its first included
+  always_comb begin
+    for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      own_live[b] = own_valid_r[b] && !(i_drain && (own_src_r[b] != OWN_WQ));
+    end
+  end
+
   // Row eligibility of each requester class
   // A held bank takes no ACT or PRE from a requester below its owner, and
   // while the tracker asks for it only its own ACTs go.
@@ -642,8 +650,8 @@ module qz_sched_arb
   assign rec_pre_ok = rh_pre_ok & ~i_rh_act_block;
   assign low_act_ok = rec_act_ok & ~held_rec;
   assign low_pre_ok = rec_pre_ok & ~held_rec;
-  assign host_pre_ok = low_pre_ok & ~fresh & ~own_valid_r;
-  assign scrub_pre_ok = low_pre_ok & ~own_valid_r;
+  assign host_pre_ok = low_pre_ok & ~fresh & ~own_live;
+  assign scrub_pre_ok = low_pre_ok & ~own_live;
 
   // Check row requests
   // Only the command and the bank fields of a request are read. A PRE waits
@@ -781,7 +789,7 @@ module qz_sched_arb
   logic [NUM_RANKS-1:0] ref_ok;
   logic [NUM_BANK_IDX-1:0] kept_open;
 
-  assign kept_open = held_open | own_valid_r;
+  assign kept_open = held_open | own_live;
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
@@ -1125,7 +1133,7 @@ module qz_sched_arb
 
     a_owned_kept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        own_valid_r[b] && closing[b] |->
+        own_live[b] && closing[b] |->
         o_rh_row_take || o_rec_row_take || o_pwr_take || (|(o_ref_take & i_ref_forced)) ||
         own_col_done[b])
     else $error("owned row of bank %0d closed by another request", b);

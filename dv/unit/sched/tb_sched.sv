@@ -851,7 +851,7 @@ module tb_sched;
 
   // A row that a scrub read has opened stays open for it
   function automatic bit scrub_owned(input int b);
-    return u_dut.owned[b] && (u_dut.u_arb.own_src_r[b] == 2'd2) && !scrub_col_take;
+    return u_dut.owned[b] && (u_dut.u_arb.own_src_r[b] == 2'd2) && !scrub_col_take && !drain;
   endfunction
 
   // Check that a take issues exactly its candidate
