@@ -484,8 +484,8 @@ an age count. The ACT of one of these requesters sets them from
 ``row_issue_r``, with the requester and entry index registered at its take. They
 clear in the cycle after the owner's column take (the same requester and
 index, to the same bank), after the bank state shows the bank closed, while
-``drain`` is high for a read or scrub owner, which is then not set either,
-and when the age reaches
+``drain`` is high for a read or scrub owner, which is then not set either and
+no longer counts from the first cycle of the drain, and when the age reaches
 ``T_RCD + T_MAX + 8``. ``qz_sched`` registers the longest timing and forms the
 limit from it a cycle later. The owned bits stop the PREs of the host queues
 and the scrubber in the issue check, mask ``can_pre`` and count as held banks

@@ -239,7 +239,7 @@ million cycles.
 
 | Item | Reason |
 |---|---|
-| Timing at 320 MHz | Neither build meets 3.125 ns with ideal clocks. At commit 7e67249 the large build misses by 60.5 ps and the small build by 48.0 ps (`make synth-large`, `make synth-small`), down from 333.6 ps and 291.3 ps. The large build's worst paths run from the write queue's registered write candidate through the scheduler's slots to the write queue's row-hit bits (49 cells), the small build's from the tracker table's bank register to the write candidate (48 cells). One cycle carries candidate, arbitration, issue and the row compare of both queues, so the row issue has to be pipelined. Alone, `qz_subch` misses by 409.3 ps from its configuration inputs and `qz_sched` missed by 178.3 ps from the recovery engine's column request to the row issue (`make synth-units`), and every other unit meets the clock. With the row command registered in `row_issue_r`, `qz_sched` alone meets the clock by 93.1 ps. The whole builds were not synthesized again. The synthesis estimate with layout effects meets the clock on both builds. `syn/README.rst` lists the failing paths. |
+| Timing at 320 MHz | Neither build meets 3.125 ns with ideal clocks. At commit 7e67249 the large build misses by 60.5 ps and the small build by 48.0 ps (`make synth-large`, `make synth-small`), down from 333.6 ps and 291.3 ps. The large build's worst paths run from the write queue's registered write candidate through the scheduler's slots to the write queue's row-hit bits (49 cells), the small build's from the tracker table's bank register to the write candidate (48 cells). One cycle carries candidate, arbitration, issue and the row compare of both queues, so the row issue has to be pipelined. Alone, `qz_subch` misses by 409.3 ps from its configuration inputs and `qz_sched` missed by 178.3 ps from the recovery engine's column request to the row issue (`make synth-units`), and every other unit meets the clock. With the row command registered in `row_issue_r`, `qz_sched` alone meets the clock by 156.2 ps. The whole builds were not synthesized again. The synthesis estimate with layout effects meets the clock on both builds. `syn/README.rst` lists the failing paths. |
 | Neighbor-refresh cost over a whole window | Not measured. `make perf-rh` runs two whole windows (about 41 million cycles, some four hours at the 1,400 to 1,700 cycles per second seen), and it was run for 250,000 cycles only, with no mitigation pair in them. The CI run `perf_rh_cost` covers 0.24% of a window. |
 | ADR drain with every sweep pending | The specification lets a drain finish every running or pending overflow sweep. At the reference timing set the reference model's worst-case drain bound is 54,502 cycles with no sweep pending and 95,928,218 cycles (about 300 ms at 320 MHz) with every sweep pending on the large build (44,296 and 42,928,414 cycles on the small build), which can outlast a platform's hold-up time. `make adr-during-sweep`, with one sweep running and one waiting, measured 2,401,511 cycles against its bound of 3,011,953 on the large build. The drain is not shortened. |
 | Refused reads in a burst of corrections | A read whose isolation request finds the isolation queue (four entries) full is read again at every isolation end of its subchannel, as the specification says. A burst of more corrected lines than the queue holds therefore still costs about one re-read per refused read and isolation. `iso_queue_full` checks that such reads end with their data, not their count. |
