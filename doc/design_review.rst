@@ -13,7 +13,10 @@ per-rank power-down and targeted re-reads of waiting reads) were reviewed
 the same way before their RTL, which added S1 to S5 and Q1 to Q5. The
 reading of the built code itself gave C1 to C6. The
 per-rank PHY idle of power-down and the pull-in rule were reviewed after
-their RTL, which added P1 to P3. Each row below gives the failing case in short, its severity,
+their RTL, which added P1 to P3. The row issue register, the registered
+requests of refresh and power control and the settle registers of the
+derived timing values were reviewed before their RTL, which added T1 to T9.
+Each row below gives the failing case in short, its severity,
 the fix taken into the design or the specification, and the test or run that
 covers it. A test named in the last column is in the test plan (the testbench
 README), and every test and run named there passes in ``make test`` unless
@@ -518,6 +521,87 @@ the row says otherwise.
      - The interface specification takes the microarchitecture's rule, which
        the design applies. The postponement limit holds either way.
      - Specification only. The refresh-debt proof of ``make formal``.
+   * - T1
+     - ``REF.SAMEBANK`` set. A REFsb is picked in cycle ``t`` and an ACT of
+       another bank index of the same rank in ``t + 1``, when the rank timing
+       does not yet hold the REFsb. The PHY gets them one cycle apart against
+       ``T_REFSBRD`` of 10.
+     - medium
+     - A REFsb in ``row_issue_r`` masks every ACT and REFsb of its rank in
+       ``t + 1``.
+     - Scheduler testbench ``row_floor_samebank`` (mask checks), top-level
+       ``row_timing_floor`` (device-model floor and ``T_REFSBRD`` checks).
+   * - T2
+     - The tracker counts an ACT one cycle later than before, and the mask
+       covered the ACT's own rank only. An ACT of the other rank in ``t + 1``
+       can trigger while the trigger queue is short of room for the ACTs of a
+       running neighbor refresh, which then turns into a sweep.
+     - medium
+     - A registered ACT masks every ACT of the subchannel in ``t + 1``. This
+       caps a subchannel at one ACT every two cycles and costs the large
+       build 3.8 points of ``perf_rand_read`` (listed in the README).
+     - Scheduler testbench mask checks, top-level ``rh_*`` tests,
+       ``perf_rand_read``.
+   * - T3
+     - An ACT in ``row_issue_r`` is not yet in the bank table when a refresh
+       turns forced in ``t + 1``. The refresh forms REFab without PREab and
+       the REFab reaches the DRAM with a bank open. PDE has the same exposure.
+     - high
+     - REFab, REFsb, SRE and PDE are checked in the issue cycle against the
+       bank table's open flags, which then hold the ACT.
+     - Scheduler testbench, the scheduler checker bound in every top-level
+       test (``a_ref_timing``), ``row_timing_floor``.
+   * - T4
+     - The tracker forms its next request from a bank table that still shows
+       its own ACT as not issued, drops its own PRE as stale, and leaves a
+       held bank open until a forced refresh.
+     - high
+     - The row takes of the tracker, the recovery engine and the scrubber are
+       registered and given in ``t + 1`` with ``row_bcast``. Their next
+       request is formed from a table that shows the command.
+     - Top-level ``rh_*``, ``scrub_*`` and isolation tests, tracker
+       assertion ``a_take_issued``.
+   * - T5
+     - The tracker tells its own sweep ACTs from the take. With the take a
+       cycle before the broadcast, a host ACT could pass as a sweep ACT and
+       go uncounted.
+     - high
+     - Fixed by the registered row takes of T4, which meet ``row_bcast`` in
+       the same cycle as before.
+     - Top-level ``rh_many_sided``, ``rh_decoy_flood``, ``rh_table_overflow``.
+   * - T6
+     - A kept read candidate in write mode passes its check but never issues
+       and, if the row slot took the same-bank block from the checks, would
+       hold every row command to its bank, in an ADR drain for good.
+     - high
+     - None needed. The row slot takes the same-bank block from the actual
+       column takes, which follow the direction, the drain and the read
+       credit.
+     - Top-level ``adr_*`` and ``livelock_rcd_ras``.
+   * - T7
+     - A read queue's ACT picked in the cycle before ``drain`` rises sets its
+       row owner from ``row_issue_r`` in the first drain cycle, so the owner
+       survives into the drain and holds off the write queue's PREs.
+     - low
+     - Read and scrub owners stop counting from the first cycle of a drain and
+       are not set during it.
+     - Top-level ``reset_states`` (small build), ``adr_*``.
+   * - T8
+     - A settle chain behind the subchannel's entry registers settles one
+       cycle after the enable is seen.
+     - low
+     - The scheduler picks nothing earlier than two cycles after the enable
+       reaches it, with an assertion, and the specification says so.
+     - Top-level ``pipeline_cases`` (timing write in the access before
+       enable).
+   * - T9
+     - Five statements of the documents contradicted the change (the
+       recovery engine's table after a take, exact eligibility, the row
+       owners' set point, the latency note, the broadcast after an
+       auto-precharge).
+     - low
+     - Restated.
+     - Documents only.
    * - C1
      - With T_RCD longer than T_RAS, an urgent read's ACT and an urgent RMW
        read's PRE close each other's row before either column command,
