@@ -184,6 +184,16 @@ module fv_qz_sched
 `endif
 
 `ifndef PROGRESS
+  // Check the commands in the order the PHY sees them
+  // The row command is already registered at its port, so only the column
+  // command of the same pick is registered here.
+  col_issue_t col_issue_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) col_issue_r <= '0;
+    else col_issue_r <= o_col_issue;
+  end
+
   qz_sched_check #(
       .NUM_RANKS(NUM_RANKS)
   ) u_check (
@@ -193,7 +203,7 @@ module fv_qz_sched
       .i_start_mode,
       .i_awake_ranks,
       .i_row_issue (o_row_issue),
-      .i_col_issue (o_col_issue)
+      .i_col_issue (col_issue_r)
   );
 `endif
 
