@@ -33,6 +33,9 @@ module fv_qz_refresh
   logic [1:0] wait_r;
   logic i_rank_open;
   logic [BANKS_PER_BG-1:0] i_index_open;
+  logic [BANKS_PER_BG-1:0] opened_r, closed_r;
+  logic masked;
+  logic allowed;
 
   qz_refresh u_dut (.*);
 
@@ -47,22 +50,37 @@ module fv_qz_refresh
       .i_req_cmd  (o_req_cmd)
   );
 
-  // Open banks by bank index; a taken PREsb or PREab closes them, and other
-  // requesters open only banks that the refresh has not reserved
+  // Open banks by bank index
+  // A taken PREsb or PREab closes them, and other requesters open only banks
+  // that the refresh has not reserved. The bank table shows a row command
+  // from the second cycle after its take, because the scheduler registers it
+  // in row_issue_r first.
   always_comb i_rank_open = |i_index_open;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) i_index_open <= '0;
-    else begin
+    if (!i_rst_n) begin
+      opened_r <= '0;
+      closed_r <= '0;
+      i_index_open <= '0;
+    end else begin
       for (int k = 0; k < BANKS_PER_BG; k++) begin
-        if (i_take && (o_req_cmd == ROW_PREAB || (o_req_cmd == ROW_PRESB && int'(o_req_index) == k))) begin
-          i_index_open[k] <= 1'b0;
-        end else if (i_act[k] && !o_reserve_rank && !o_reserve_index[k]) begin
-          i_index_open[k] <= 1'b1;
-        end
+        closed_r[k] <= i_take && (o_req_cmd == ROW_PREAB || (o_req_cmd == ROW_PRESB && int'(o_req_index) == k));
+        opened_r[k] <= i_act[k] && !o_reserve_rank && !o_reserve_index[k] && !closed_r[k] && !(|opened_r);
+        if (closed_r[k]) i_index_open[k] <= 1'b0;
+        else if (opened_r[k]) i_index_open[k] <= 1'b1;
       end
     end
   end
+
+  // Mask the banks of the registered row command for one cycle
+  always_comb begin
+    if (o_req_cmd == ROW_PREAB || o_req_cmd == ROW_REFAB) masked = |(opened_r | closed_r);
+    else masked = opened_r[o_req_index] || closed_r[o_req_index];
+  end
+
+  assign allowed = o_req_valid && !masked &&
+      !(o_req_cmd == ROW_REFAB && i_rank_open) &&
+      !(o_req_cmd == ROW_REFSB && i_index_open[o_req_index]);
 
   // Count the cycles a forced request has waited
   always_ff @(posedge i_clk) begin
@@ -76,8 +94,11 @@ module fv_qz_refresh
   end
 
   // Start in reset with steady settings; the scheduler takes only a presented
-  // request, no REF to an open bank, and a forced request within TAKE_WAIT
-  // cycles
+  // request that its tables and mask allow, and a forced request within
+  // TAKE_WAIT cycles once it is allowed
+  // The requester of an ACT names the rank in the cycle of its pick, so the
+  // rank is busy then, and a rank busy for an owed refresh is also busy for a
+  // pull-in.
   always_comb begin
     if (init_r) assume (!i_rst_n);
     else begin
@@ -86,10 +107,10 @@ module fv_qz_refresh
     end
     assume (i_refi >= 16 && i_refi <= 18);
     assume (i_postpone <= 1 && i_pullin <= 1);
-    assume (!i_take || o_req_valid);
-    assume (!(i_take && o_req_cmd == ROW_REFAB) || !i_rank_open);
-    assume (!(i_take && o_req_cmd == ROW_REFSB) || !i_index_open[o_req_index]);
-    assume (int'(wait_r) < TAKE_WAIT || i_take);
+    assume (!i_take || allowed);
+    assume (!(|i_act) || i_busy);
+    assume (!i_busy || i_pull_busy);
+    assume (int'(wait_r) < TAKE_WAIT || i_take || !allowed);
   end
 
 endmodule
