@@ -99,13 +99,18 @@ module fv_qz_refresh
   // The requester of an ACT names the rank in the cycle of its pick, so the
   // rank is busy then, and a rank busy for an owed refresh is also busy for a
   // pull-in.
+  // T_REFI starts at 31 because the debt limit assumes T_REFI longer than
+  // T_WR + 4 * (T_RP + T_RFCSB) + T_RCD + T_MAX + 8, which is 30 with every
+  // timing value at the 2 cycles that the scheduler serves at least. A
+  // registered request puts its steps 2 cycles or more apart, so a round of
+  // four PREsb and REFsb no longer fits in 16 cycles.
   always_comb begin
     if (init_r) assume (!i_rst_n);
     else begin
       assume (i_refi == refi_r && i_samebank == samebank_r);
       assume (i_postpone == postpone_r && i_pullin == pullin_r);
     end
-    assume (i_refi >= 16 && i_refi <= 18);
+    assume (i_refi >= 31 && i_refi <= 33);
     assume (i_postpone <= 1 && i_pullin <= 1);
     assume (!i_take || allowed);
     assume (!(|i_act) || i_busy);
