@@ -403,9 +403,12 @@ module qz_scrub
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scrub_col_take |-> o_scrub_col.valid)
   else $error("scrub RD take without a request");
 
+  // The row take comes with the row broadcast, a cycle after the pick
   a_row_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scrub_row_take |-> o_scrub_row.valid)
-  else $error("scrub row take without a request");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scrub_row_take |-> $past(
+      o_scrub_row.valid
+  ))
+  else $error("scrub row take without a request in the cycle of its pick");
 
   a_dec_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
