@@ -117,9 +117,12 @@ CI, it needs the Debian package `rumur`). The long runs run outside CI, as the t
 `rh_table_overflow_long` and `perf_rh_cost_long`. On the RTL of commit
 a4c773d, `make random-long` ran seed 53 on both builds (1,048,888 and
 1,081,628 cycles) and `make adr-during-sweep` ran once on each build, both
-passing. `make perf-rh` ran 250,000 of its cycles only, and `make
-formal-long` was not run as a whole. `make synth` and `make pnr` run synthesis and
-layout (outside CI). The tools behind each step, and their versions, are
+passing. `make perf-rh LONG_BUILD=small` ran its two windows on the RTL of
+commit fc314a8 and passed, the large build's run did not finish, and `make
+formal-long` was not run as a whole. `make synth` and `make pnr-units` run
+synthesis and the layout with its checks and equivalence proofs, and `make
+gate-test` and `make gate-reset` run the small build's netlist in the
+simulator (all outside CI, see `syn/README.rst`). The tools behind each step, and their versions, are
 listed in `tools/README.rst`. The Python package `galois` is installed by
 `make test` into a virtual environment in `build/`.
 
@@ -146,23 +149,19 @@ recovery and scheduler testbenches, so every test checks them too. A proof
 harness (`fv_*.sv`) drives each unit at its ports with the assumptions given
 below, and a trace it finds can be read from `build/formal/<job>/engine_0`.
 The times in the table are from one run of `make formal FORMAL_JOBS=2` on a
-shared 8-core machine under a load of about 18, at an earlier state of the
-units. At commit 0681aeb every job passed: `qz_adr`, `qz_refresh`, `qz_rob`
-and `qz_axi_wr` in one run of `make formal FORMAL_JOBS=3` (2 s, 44 s, 56 s
-and 49 s), and `qz_sched`, `qz_wq` and both `qz_recovery` tasks, whose
-harnesses had to follow the units' new ports, in a second run of those four
-jobs alone (43 s, 71 s, 5 s and 7 s).
+shared 8-core machine, with the registered row issue in the scheduler, in
+which all ten jobs passed.
 
 | Property | Unit | Proof | Time |
 |---|---|---|---|
-| Acceptance is stopped while the ADR request is high, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 3 s |
-| The refresh debt, counted at the ports from enable (a REFsb counts a quarter interval), never exceeds `REF.POSTPONE + 1` intervals | `qz_refresh` | Bounded, 40 cycles, `T_REFI` 16 to 18, postponement and pull-in up to 1 | 76 s |
-| No command breaks a programmed bank or rank timing of the timing table (an observer of `o_row_issue` and `o_col_issue` that also models auto-precharge, power-down and self-refresh), and no row and column command collide in one cycle | `qz_sched` | Bounded, 12 cycles, 1 rank, a fixed scaled timing set, requests to 4 banks on 2 rows | 140 s |
-| A watched request of the read queue (`progress`) or of the write queue (`progress_wq`) gets its column command within the progress bound of the specification with no request served ahead of it, 48 counted cycles from its arrival at this timing set (see Progress of the livelock fix) | `qz_sched` | Bounded, 56 cycles, 1 rank, 2 banks with 2 rows, `T_RCD` 5 above `T_RAS` 2 | 142 s and 151 s |
-| A line is written once for all lines merged into it, write data follows its take by 2 cycles with the last accepted value of the tracked byte, a WR goes to the open row, an unwritten line is found by a lookup and keeps the queue busy, and a slot with an RMW read out keeps its line and gets no second RMW read | `qz_wq` | Bounded, 8 cycles, one free tracked line and byte, lines to 2 columns of 4 banks on 2 rows, clean RMW data, no forward and no isolation | 252 s |
-| Lines of one ID leave in request order, none lost, duplicated or reordered, DECERR lines included | `qz_rob` | Bounded, 12 cycles, 2 subchannels, 4 IDs, one free tracked ID with up to 4 lines out | 112 s |
-| B responses follow AW order, none without an outstanding write or before the last W beat of its write, and a B is held until its handshake | `qz_axi_wr` | Bounded, 10 cycles, 256-bit data, 4 IDs, up to 3 writes out, bursts of 1 to 4 full beats | 94 s |
-| Isolations start in request order, end only while running, take at most one new line per cycle, and drop only scrub lines in drain or lines beyond a full queue; the line block is on the running line and low in the release cycle, covers every column command of the engine, and one device mark at most is set per isolation | `qz_recovery` | Bounded, 10 cycles, drain low, requests to 4 lines, every bank open, `T_WL` 1, zero read data so that the data path folds away | 26 s |
+| Acceptance is stopped while the ADR request is high, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 1 s |
+| The refresh debt, counted at the ports from enable (a REFsb counts a quarter interval), never exceeds `REF.POSTPONE + 1` intervals | `qz_refresh` | Bounded, 72 cycles, `T_REFI` 31 to 33 (the specification's lower limit on `T_REFI` with every timing at the two-cycle floor is 30), postponement and pull-in up to 1, the harness's bank table and mask following the row issue register | 66 s |
+| No command breaks a programmed bank or rank timing of the timing table (an observer of the commands in the order the PHY sees them, `o_row_issue` and a register of `o_col_issue`, that also models auto-precharge, power-down and self-refresh), and no row and column command collide in one cycle | `qz_sched` | Bounded, 12 cycles, 1 rank, a fixed scaled timing set, requests to 4 banks on 2 rows | 37 s |
+| A watched request of the read queue (`progress`) or of the write queue (`progress_wq`) gets its column command within the progress bound of the specification with no request served ahead of it, 48 counted cycles from its arrival at this timing set (see Progress of the livelock fix) | `qz_sched` | Bounded, 56 cycles, 1 rank, 2 banks with 2 rows, `T_RCD` 5 above `T_RAS` 2 | 105 s and 93 s |
+| A line is written once for all lines merged into it, write data follows its take by 2 cycles with the last accepted value of the tracked byte, a WR goes to the open row, an unwritten line is found by a lookup and keeps the queue busy, and a slot with an RMW read out keeps its line and gets no second RMW read | `qz_wq` | Bounded, 8 cycles, one free tracked line and byte, lines to 2 columns of 4 banks on 2 rows, clean RMW data, no forward and no isolation | 92 s |
+| Lines of one ID leave in request order, none lost, duplicated or reordered, DECERR lines included | `qz_rob` | Bounded, 12 cycles, 2 subchannels, 4 IDs, one free tracked ID with up to 4 lines out | 29 s |
+| B responses follow AW order, none without an outstanding write or before the last W beat of its write, and a B is held until its handshake | `qz_axi_wr` | Bounded, 10 cycles, 256-bit data, 4 IDs, up to 3 writes out, bursts of 1 to 4 full beats | 24 s |
+| Isolations start in request order, end only while running, take at most one new line per cycle, and drop only scrub lines in drain or lines beyond a full queue; the line block is on the running line and low in the release cycle, covers every column command of the engine, and one device mark at most is set per isolation | `qz_recovery` | Bounded, 10 cycles, drain low, requests to 4 lines, every bank open, `T_WL` 1, zero read data so that the data path folds away | 6 s |
 
 With the checkers bound, `make test-wq` ended with `4015304 passed, 0
 failed`, `make test-sched` with `22 passed, 0 failed` and `make
@@ -182,7 +181,7 @@ simulation, by the recovery testbench and the top-level tests.
 
 `make formal-long` runs the jobs deeper (20 cycles for the scheduler and the
 reorder buffer, 14 for the write queue, 16 for the write channel, 24 for the
-recovery engine and 72 for the refresh machine) and the cover tasks. It is
+recovery engine and 136 for the refresh machine) and the cover tasks. It is
 outside CI because it takes longer than CI allows, and it was not run as a
 whole.
 
@@ -225,7 +224,8 @@ step 30) and that one is served after a quarter of it (step 32), so the
 assumptions leave room for long waits. On the shared machine under a load of
 about 15, `dv/formal/run_formal.sh --jobs 2` passed the two progress tasks
 together in 142 s and 151 s, and `progress_cover` with the scheduler's `bmc`
-task in 150 s and 67 s. The whole of `make formal` was not run with them.
+task in 150 s and 67 s. With the registered row issue, `make formal
+FORMAL_JOBS=2` passed all ten jobs, the two progress tasks in 105 s and 93 s.
 
 | Setting | Value in the progress tasks |
 |---|---|
@@ -248,28 +248,33 @@ top-level test.
 
 ## Measured results
 
-The figures were measured on the RTL of commit 7e67249 unless a row names
+The figures were measured on the RTL with the registered row issue (the RTL
+of this release's commit, named with the CI run below) unless a row names
 another state. The rows of `make test`, `make coverage`, `make formal` and
 `make mutants` come from one run of `.ci/run` on a clean clone of commit
 bd8697f with an empty home folder, which passed in 24.1 minutes.
 
 | Figure | Target | Large build | Small build | Make target |
 |---|---|---|---|---|
-| Sequential 64-byte reads, data-bus efficiency | 90% | 100.0% | 97.6% | `make test` (`perf_seq_read`) |
-| Random reads across all banks, data-bus efficiency | 60% | 95.3% | 95.3% | `make test` (`perf_rand_read`) |
-| ADR drain of full write queues, random banks: measured against the bound | within the bound | 304 of 24,663 cycles | 301 of 17,671 cycles | `make test` (`adr_full_queue`) |
-| ADR drain of full write queues, one bank per subchannel | within the bound | 2,592 of 24,663 cycles | 2,604 of 17,671 cycles | `make test` (`adr_full_queue`) |
+| Sequential 64-byte reads, data-bus efficiency | 90% | 100.0% | 97.3% | `make test` (`perf_seq_read`) |
+| Random reads across all banks, data-bus efficiency | 60% | 91.5% | 94.6% | `make test` (`perf_rand_read`) |
+| Read latency of an idle controller, AR handshake to the first R beat and to RLAST, PHY read latency 8 | 20 + 8 and 20 + 8 (large), 20 + 8 and 21 + 8 (small) cycles, as before the row issue register | 28 and 28 cycles | 28 and 29 cycles | `make test` (`read_latency_idle`) |
+| ADR drain of full write queues, random banks: measured against the bound | within the bound | 229 of 24,663 cycles | 302 of 17,671 cycles | `make test` (`adr_full_queue`) |
+| ADR drain of full write queues, one bank per subchannel | within the bound | 2,586 of 24,663 cycles | 2,656 of 17,671 cycles | `make test` (`adr_full_queue`) |
 | ADR drain bound at the reference timing set, no sweep pending and every sweep pending | | 54,502 and 95,928,218 cycles | 44,296 and 42,928,414 cycles | `make test` (`test-model`) |
 | ADR drain with one sweep running and one waiting (RTL of commit a4c773d) | within the bound | 2,401,511 of 3,011,953 cycles | 2,395,336 of 2,689,968 cycles | `make adr-during-sweep` |
 | Neighbor-refresh cost, random traffic at the default threshold | 3% at most | 0.000% (0 refreshes in 25,000 cycles) | 0.000% | `make test` (`perf_rh_cost`) |
+| Neighbor-refresh cost over two whole `RH_WINDOW`s (20,480,000 cycles), random traffic at the default threshold (RTL of commit fc314a8) | 3% at most | not finished (about 2,000,000 cycles reached, no mitigation pair) | 0.000%, no mitigation pair, data bus 81.2% busy | `make perf-rh LONG_BUILD=small`, `make perf-rh` |
 | First 5,000 cycles after enable with writes queued, data-bus efficiency from running | no pull-in while work waits | 67.7%, no pull-in | 80.5%, no pull-in | `make test` (`startup_refresh`) |
 | Top-level test runs | all pass | 168 passed, 0 failed on the simulator's harness and 170 passed, 0 failed on the Verilator harness (both builds) | | `make test` (`test-top`, `test-top-verilator`) |
 | Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (1,954), 99.3% of branches (1,212 of 1,220), 92 of 92 cover points | | `make coverage` |
-| Formal proofs | all pass | 8 of 8 jobs passed (one full proof, seven bounded) | | `make formal` |
+| Formal proofs | all pass | 10 of 10 jobs passed (one full proof, nine bounded) | | `make formal` |
 | Mutant rows | every row killed, proved equivalent or waived | 65 of 65 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
-| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | -60.5 ps, 661,204 cells | -48.0 ps, 284,118 cells | `make synth-large`, `make synth-small` |
-| Same runs, synthesis estimate with layout effects | 0 ps or more | +116 ps | +19 ps | `make synth-large`, `make synth-small` |
-| Write queue laid out to routing, setup and hold slack (before the latest write-queue changes) | 0 ps or more | +291.9 ps and +18.3 ps | | `make pnr PNR_UNIT=qz_wq` |
+| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +56.7 ps, 696,391 cells | -89.9 ps, 294,311 cells | `make synth-large`, `make synth-small` |
+| Same runs, synthesis estimate with layout effects | 0 ps or more | +19 ps | 0 ps | `make synth-large`, `make synth-small` |
+| Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets: `qz_subch` +60.6 ps, `qz_sched` +156.2 ps, `qz_rq` +98.4 ps, `qz_wq` +127.0 ps, the others as in `syn/README.rst` | | `make synth-unit UNIT=...` |
+| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 11 units pass (the front end, reorder buffer, AXI units, ECC encoder and decoder, registers, ADR, recovery engine, tracker, log merge), figures in `syn/README.rst` | | `make pnr-units` |
+| Gate-level runs of the small build's netlist | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make gate-test`, `make gate-reset` |
 | Protocol models (not RTL) | all pass | 11 passed, 0 failed | | `make model` |
 
 The performance tests use the reference timing set (the reset values of the
@@ -286,14 +291,17 @@ million cycles.
 
 | Item | Reason |
 |---|---|
-| Timing at 320 MHz | Neither build meets 3.125 ns with ideal clocks. At commit 7e67249 the large build misses by 60.5 ps and the small build by 48.0 ps (`make synth-large`, `make synth-small`), down from 333.6 ps and 291.3 ps. The large build's worst paths run from the write queue's registered write candidate through the scheduler's slots to the write queue's row-hit bits (49 cells), the small build's from the tracker table's bank register to the write candidate (48 cells). One cycle carries candidate, arbitration, issue and the row compare of both queues, so the row issue has to be pipelined. Alone, `qz_subch` misses by 409.3 ps from its configuration inputs and `qz_sched` missed by 178.3 ps from the recovery engine's column request to the row issue (`make synth-units`), and every other unit meets the clock. With the row command registered in `row_issue_r`, `qz_sched` alone meets the clock by 156.2 ps. The whole builds were not synthesized again. The synthesis estimate with layout effects meets the clock on both builds. `syn/README.rst` lists the failing paths. |
-| Neighbor-refresh cost over a whole window | Not measured. `make perf-rh` runs two whole windows (about 41 million cycles, some four hours at the 1,400 to 1,700 cycles per second seen), and it was run for 250,000 cycles only, with no mitigation pair in them. The CI run `perf_rh_cost` covers 0.24% of a window. |
+| Timing at 320 MHz, small build | The row command is now registered in `row_issue_r`, and the large build (+56.7 ps), `qz_subch` (+60.6 ps), `qz_sched` (+156.2 ps) and every other unit meet 3.125 ns with ideal clocks. The small build misses by 89.9 ps (`make synth-small`), from the AR queue of `qz_axi_rd` to its burst splitter's address (40 cells), a path that meets by 486.2 ps when `qz_axi_rd` is synthesized alone. Synthesis stops optimizing once its layout estimate meets the clock (0 ps to spare here), so the ideal-clock slack of a whole build moves by about 100 ps between runs of nearly the same RTL: a trial that formed the burst's size terms before the AR queue gave -139.1 ps on another path (the reorder buffer's candidate register) and was not kept. `syn/README.rst` lists the paths. |
+| Random-read efficiency of the large build | `perf_rand_read` fell from 95.3% to 91.5% on the large build (94.6% on the small build), which is well above the 60% target but more than the point that the row issue register was allowed to cost. A registered ACT masks every ACT of its subchannel for one cycle (review row T2), which caps a subchannel at one ACT every two cycles. A fix that masks only the ACT's rank and lets the tracker count the ACT in `row_bcast` in its mitigation-only flag of the same cycle passed the scheduler testbench, but the tracker's unit testbench still drives the broadcast in the pick cycle and must be re-timed before it can land. |
+| Neighbor-refresh cost over two whole windows, large build | `make perf-rh LONG_BUILD=small` ran both windows (20,480,000 cycles) with no mitigation pair, 0.000% against the 3% target, on the RTL of commit fc314a8, before the row issue register. `make perf-rh` on the large build runs at about 1,600 cycles per second and had reached about 2,000,000 of its 20,480,000 cycles when this release was landed. |
 | ADR drain with every sweep pending | The specification lets a drain finish every running or pending overflow sweep. At the reference timing set the reference model's worst-case drain bound is 54,502 cycles with no sweep pending and 95,928,218 cycles (about 300 ms at 320 MHz) with every sweep pending on the large build (44,296 and 42,928,414 cycles on the small build), which can outlast a platform's hold-up time. `make adr-during-sweep`, with one sweep running and one waiting, measured 2,401,511 cycles against its bound of 3,011,953 on the large build. The drain is not shortened. |
 | Refused reads in a burst of corrections | A read whose isolation request finds the isolation queue (four entries) full is read again at every isolation end of its subchannel, as the specification says. A burst of more corrected lines than the queue holds therefore still costs about one re-read per refused read and isolation. `iso_queue_full` checks that such reads end with their data, not their count. |
-| Progress bound in formal | The livelock fix's per-bank progress bound is checked in simulation (`a_bank_progress`, with a one-expression copy for proofs), but its proof task is not written. The bound is tens of thousands of cycles at the reference timing set, beyond a bounded proof, and an inductive proof was not tried. |
+| Progress bound in formal | The proof tasks `progress` and `progress_wq` cover the bound for one watched request with none served ahead of it, at a small timing set (48 counted cycles, depth 56). The specification's bound at full queue depths is at least about 2,000 counted cycles at any timing set, beyond a bounded proof, so it is checked in simulation only (`a_bank_progress`), and an inductive proof was not tried. |
 | Reviews after the RTL | The per-rank PHY idle of power-down and the pull-in rule that waits for the rank's own queued requests were reviewed after their RTL (rows P1 to P3), not before it. |
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
 | Repeated logic | The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
 | CI time on a small machine | A clean run of `.ci/run` (all six steps, in two lanes) took 24.1 minutes of wall time on an 8-core machine, within the half hour that CI aims at, but used 137 minutes of processor time, so a 2-core machine would take over an hour. |
-| Equivalence of netlists, gate-level test | Not run. |
-| Layout | Only the write queue was laid out, before the latest write-queue changes. The whole design (over 40,000 cells) has not been laid out at reduced size or unit by unit. |
+| Equivalence of netlists, gate-level test | The equivalence checker proved the routed netlists of eleven units equal to their RTL (`make pnr-units`), on the RTL before the row issue register, which those units do not contain. The gate-level runs (`make gate-test`, `make gate-reset`) ran on the small build's netlist. The large build's netlist and netlists after layout were not simulated. |
+| Layout | Eleven units were laid out unit by unit and pass every check (`make pnr-units`, figures in `syn/README.rst`). The units that the row issue register changed (`qz_sched`, `qz_rq`, `qz_wq`, `qz_scrub`, `qz_phy_if`) and `qz_subch` are listed there with what was run on them. The whole design (over 40,000 cells) was not laid out as one block. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
+| Timing registers against each other | The timing registers are not checked against each other. With `T_WL` 13 and `T_WTR_L` 11 a read reached the DRAM before the data of an earlier write to the line and returned a mix of old and new bytes. The register values must keep the relations of the JEDEC conversion (for example `T_WTR_L` counts `T_WL`), which the specification gives but nothing enforces. `pipeline_cases` raises the dependent values with `T_WL`, and `random_timing` can draw such a set. |
+| RAM assertions from an unknown start | The assertions of the RAM wrappers and models have no reset condition, so in a four-state run from X they fire in the first reset cycle. `make gate-reset` turns the design's assertions off until reset ends. |
