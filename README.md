@@ -273,7 +273,7 @@ bd8697f with an empty home folder, which passed in 24.1 minutes.
 | Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +56.7 ps, 696,391 cells | -89.9 ps, 294,311 cells | `make synth-large`, `make synth-small` |
 | Same runs, synthesis estimate with layout effects | 0 ps or more | +19 ps | 0 ps | `make synth-large`, `make synth-small` |
 | Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets: `qz_subch` +60.6 ps, `qz_sched` +156.2 ps, `qz_rq` +98.4 ps, `qz_wq` +127.0 ps, the others as in `syn/README.rst` | | `make synth-unit UNIT=...` |
-| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 11 units pass (the front end, reorder buffer, AXI units, ECC encoder and decoder, registers, ADR, recovery engine, tracker, log merge), figures in `syn/README.rst` | | `make pnr-units` |
+| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 15 of 16 units pass: the front end, reorder buffer, AXI units, ECC encoder and decoder, registers, ADR, recovery engine, tracker and log merge, and at the release RTL the scheduler, read queue, scrubber and PHY interface. The write queue is routed and proved equivalent but misses hold at BC by 3.6 ps. Figures in `syn/README.rst` | | `make pnr-unit UNIT=...`, `make pnr-units` |
 | Gate-level runs of the small build's netlist | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make gate-test`, `make gate-reset` |
 | Protocol models (not RTL) | all pass | 11 passed, 0 failed | | `make model` |
 
@@ -301,7 +301,7 @@ million cycles.
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
 | Repeated logic | The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
 | CI time on a small machine | A clean run of `.ci/run` (all six steps, in two lanes) took 24.1 minutes of wall time on an 8-core machine, within the half hour that CI aims at, but used 137 minutes of processor time, so a 2-core machine would take over an hour. |
-| Equivalence of netlists, gate-level test | The equivalence checker proved the routed netlists of eleven units equal to their RTL (`make pnr-units`), on the RTL before the row issue register, which those units do not contain. The gate-level runs (`make gate-test`, `make gate-reset`) ran on the small build's netlist. The large build's netlist and netlists after layout were not simulated. |
-| Layout | Eleven units were laid out unit by unit and pass every check (`make pnr-units`, figures in `syn/README.rst`). The units that the row issue register changed (`qz_sched`, `qz_rq`, `qz_wq`, `qz_scrub`, `qz_phy_if`) and `qz_subch` are listed there with what was run on them. The whole design (over 40,000 cells) was not laid out as one block. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
+| Equivalence of netlists, gate-level test | The equivalence checker proved the routed netlists of sixteen units equal to their RTL (`make pnr-unit`); the eleven units laid out first were measured on the RTL before the row issue register, which they do not contain. The gate-level runs (`make gate-test`, `make gate-reset`) ran on the small build's netlist. The large build's netlist and netlists after layout were not simulated. |
+| Layout | Sixteen units were laid out unit by unit and proved equal to their RTL (`make pnr-unit`, figures in `syn/README.rst`). Fifteen pass every check. The write queue misses hold at the BC corner by 3.6 ps on three read-address pins of its merge buffer's register-file macros, which the detailed route's wiring pushed past the margin that hold repair left after global route. A layout with the flow's `HOLD_SLACK_MARGIN` of 10 ps passed every check, but it is not the project's setting, and changing the setting means laying every unit out again. `qz_subch` and the whole design (over 40,000 cells) were not laid out as one block. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
 | Timing registers against each other | The timing registers are not checked against each other. With `T_WL` 13 and `T_WTR_L` 11 a read reached the DRAM before the data of an earlier write to the line and returned a mix of old and new bytes. The register values must keep the relations of the JEDEC conversion (for example `T_WTR_L` counts `T_WL`), which the specification gives but nothing enforces. `pipeline_cases` raises the dependent values with `T_WL`, and `random_timing` can draw such a set. |
 | RAM assertions from an unknown start | The assertions of the RAM wrappers and models have no reset condition, so in a four-state run from X they fire in the first reset cycle. `make gate-reset` turns the design's assertions off until reset ends. |
