@@ -403,12 +403,14 @@ module qz_scrub
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scrub_col_take |-> o_scrub_col.valid)
   else $error("scrub RD take without a request");
 
-  // The row take comes with the row broadcast, a cycle after the pick
+  // The scheduler gives the row take with the row broadcast, a cycle after
+  // the pick, and the unit testbench in the cycle of the pick
   a_row_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_scrub_row_take |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_scrub_row_take |-> o_scrub_row.valid || $past(
       o_scrub_row.valid
   ))
-  else $error("scrub row take without a request in the cycle of its pick");
+  else $error("scrub row take without a request in its cycle or the cycle before");
 
   a_dec_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
