@@ -252,7 +252,8 @@ The figures were measured on the RTL with the registered row issue (the RTL
 of this release's commit, named with the CI run below) unless a row names
 another state. The rows of `make test`, `make coverage`, `make formal` and
 `make mutants` come from one run of `.ci/run` on a clean clone of commit
-bd8697f with an empty home folder, which passed in 24.1 minutes.
+78b883f with an empty home folder, which passed in 30.8 minutes on a shared
+8-core machine that also ran a long simulation.
 
 | Figure | Target | Large build | Small build | Make target |
 |---|---|---|---|---|
@@ -266,10 +267,10 @@ bd8697f with an empty home folder, which passed in 24.1 minutes.
 | Neighbor-refresh cost, random traffic at the default threshold | 3% at most | 0.000% (0 refreshes in 25,000 cycles) | 0.000% | `make test` (`perf_rh_cost`) |
 | Neighbor-refresh cost over two whole `RH_WINDOW`s (20,480,000 cycles), random traffic at the default threshold (RTL of commit fc314a8) | 3% at most | not finished (about 2,000,000 cycles reached, no mitigation pair) | 0.000%, no mitigation pair, data bus 81.2% busy | `make perf-rh LONG_BUILD=small`, `make perf-rh` |
 | First 5,000 cycles after enable with writes queued, data-bus efficiency from running | no pull-in while work waits | 67.7%, no pull-in | 80.5%, no pull-in | `make test` (`startup_refresh`) |
-| Top-level test runs | all pass | 168 passed, 0 failed on the simulator's harness and 170 passed, 0 failed on the Verilator harness (both builds) | | `make test` (`test-top`, `test-top-verilator`) |
-| Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (1,954), 99.3% of branches (1,212 of 1,220), 92 of 92 cover points | | `make coverage` |
+| Top-level test runs | all pass | 176 passed, 0 failed on the simulator's harness and 178 passed, 0 failed on the Verilator harness (both builds); `make test` 365 passed, 0 failed | | `make test` (`test-top`, `test-top-verilator`) |
+| Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,086), 99.4% of branches (1,250 of 1,258), 92 of 92 cover points | | `make coverage` |
 | Formal proofs | all pass | 10 of 10 jobs passed (one full proof, nine bounded) | | `make formal` |
-| Mutant rows | every row killed, proved equivalent or waived | 65 of 65 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
+| Mutant rows | every row killed, proved equivalent or waived | 61 of 61 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
 | Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +56.7 ps, 696,391 cells | -89.9 ps, 294,311 cells | `make synth-large`, `make synth-small` |
 | Same runs, synthesis estimate with layout effects | 0 ps or more | +19 ps | 0 ps | `make synth-large`, `make synth-small` |
 | Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets: `qz_subch` +60.6 ps, `qz_sched` +156.2 ps, `qz_rq` +98.4 ps, `qz_wq` +127.0 ps, the others as in `syn/README.rst` | | `make synth-unit UNIT=...` |
@@ -300,7 +301,7 @@ million cycles.
 | Reviews after the RTL | The per-rank PHY idle of power-down and the pull-in rule that waits for the rank's own queued requests were reviewed after their RTL (rows P1 to P3), not before it. |
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
 | Repeated logic | The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
-| CI time on a small machine | A clean run of `.ci/run` (all six steps, in two lanes) took 24.1 minutes of wall time on an 8-core machine, within the half hour that CI aims at, but used 137 minutes of processor time, so a 2-core machine would take over an hour. |
+| CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 30.8 minutes of wall time on a shared 8-core machine, just past the half hour that CI aims at; the run before the row issue register took 23.3 minutes on an idle one. It uses over two hours of processor time, so a 2-core machine would take over an hour. |
 | Equivalence of netlists, gate-level test | The equivalence checker proved the routed netlists of sixteen units equal to their RTL (`make pnr-unit`); the eleven units laid out first were measured on the RTL before the row issue register, which they do not contain. The gate-level runs (`make gate-test`, `make gate-reset`) ran on the small build's netlist. The large build's netlist and netlists after layout were not simulated. |
 | Layout | Sixteen units were laid out unit by unit and proved equal to their RTL (`make pnr-unit`, figures in `syn/README.rst`). Fifteen pass every check. The write queue misses hold at the BC corner by 3.6 ps on three read-address pins of its merge buffer's register-file macros, which the detailed route's wiring pushed past the margin that hold repair left after global route. A layout with the flow's `HOLD_SLACK_MARGIN` of 10 ps passed every check, but it is not the project's setting, and changing the setting means laying every unit out again. `qz_subch` and the whole design (over 40,000 cells) were not laid out as one block. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
 | Timing registers against each other | The timing registers are not checked against each other. With `T_WL` 13 and `T_WTR_L` 11 a read reached the DRAM before the data of an earlier write to the line and returned a mix of old and new bytes. The register values must keep the relations of the JEDEC conversion (for example `T_WTR_L` counts `T_WL`), which the specification gives but nothing enforces. `pipeline_cases` raises the dependent values with `T_WL`, and `random_timing` can draw such a set. |
