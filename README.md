@@ -117,9 +117,9 @@ CI, it needs the Debian package `rumur`). The long runs run outside CI, as the t
 `rh_table_overflow_long` and `perf_rh_cost_long`. On the RTL of commit
 a4c773d, `make random-long` ran seed 53 on both builds (1,048,888 and
 1,081,628 cycles) and `make adr-during-sweep` ran once on each build, both
-passing. `make perf-rh LONG_BUILD=small` ran its two windows on the RTL of
-commit fc314a8 and passed, the large build's run did not finish, and `make
-formal-long` was not run as a whole. `make synth` and `make pnr-units` run
+passing. `make perf-rh` and `make perf-rh LONG_BUILD=small` ran their two
+windows on the RTL of commit fc314a8 and passed, and `make formal-long` was
+not run as a whole. `make synth` and `make pnr-units` run
 synthesis and the layout with its checks and equivalence proofs, and `make
 gate-test` and `make gate-reset` run the small build's netlist in the
 simulator (all outside CI, see `syn/README.rst`). The tools behind each step, and their versions, are
@@ -265,7 +265,7 @@ another state. The rows of `make test`, `make coverage`, `make formal` and
 | ADR drain bound at the reference timing set, no sweep pending and every sweep pending | | 54,502 and 95,928,218 cycles | 44,296 and 42,928,414 cycles | `make test` (`test-model`) |
 | ADR drain with one sweep running and one waiting (RTL of commit a4c773d) | within the bound | 2,401,511 of 3,011,953 cycles | 2,395,336 of 2,689,968 cycles | `make adr-during-sweep` |
 | Neighbor-refresh cost, random traffic at the default threshold | 3% at most | 0.000% (0 refreshes in 25,000 cycles) | 0.000% | `make test` (`perf_rh_cost`) |
-| Neighbor-refresh cost over two whole `RH_WINDOW`s (20,480,000 cycles), random traffic at the default threshold (RTL of commit fc314a8) | 3% at most | not finished (about 2,000,000 cycles reached, no mitigation pair) | 0.000%, no mitigation pair, data bus 81.2% busy | `make perf-rh LONG_BUILD=small`, `make perf-rh` |
+| Neighbor-refresh cost over two whole `RH_WINDOW`s (20,480,000 cycles), random traffic at the default threshold (RTL of commit fc314a8) | 3% at most | 0.000%, no mitigation pair, data bus 77.2% busy | 0.000%, no mitigation pair, data bus 81.2% busy | `make perf-rh`, `make perf-rh LONG_BUILD=small` |
 | First 5,000 cycles after enable with writes queued, data-bus efficiency from running | no pull-in while work waits | 67.7%, no pull-in | 80.5%, no pull-in | `make test` (`startup_refresh`) |
 | Top-level test runs | all pass | 176 passed, 0 failed on the simulator's harness and 178 passed, 0 failed on the Verilator harness (both builds); `make test` 365 passed, 0 failed | | `make test` (`test-top`, `test-top-verilator`) |
 | Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,086), 99.4% of branches (1,250 of 1,258), 92 of 92 cover points | | `make coverage` |
@@ -294,7 +294,7 @@ million cycles.
 |---|---|
 | Timing at 320 MHz, small build | The row command is now registered in `row_issue_r`, and the large build (+56.7 ps), `qz_subch` (+60.6 ps), `qz_sched` (+156.2 ps) and every other unit meet 3.125 ns with ideal clocks. The small build misses by 89.9 ps (`make synth-small`), from the AR queue of `qz_axi_rd` to its burst splitter's address (40 cells), a path that meets by 486.2 ps when `qz_axi_rd` is synthesized alone. Synthesis stops optimizing once its layout estimate meets the clock (0 ps to spare here), so the ideal-clock slack of a whole build moves by about 100 ps between runs of nearly the same RTL: a trial that formed the burst's size terms before the AR queue gave -139.1 ps on another path (the reorder buffer's candidate register) and was not kept. `syn/README.rst` lists the paths. |
 | Random-read efficiency of the large build | `perf_rand_read` fell from 95.3% to 91.5% on the large build (94.6% on the small build), which is well above the 60% target but more than the point that the row issue register was allowed to cost. A registered ACT masks every ACT of its subchannel for one cycle (review row T2), which caps a subchannel at one ACT every two cycles. A fix that masks only the ACT's rank and lets the tracker count the ACT in `row_bcast` in its mitigation-only flag of the same cycle passed the scheduler testbench, but the tracker's unit testbench still drives the broadcast in the pick cycle and must be re-timed before it can land. |
-| Neighbor-refresh cost over two whole windows, large build | `make perf-rh LONG_BUILD=small` ran both windows (20,480,000 cycles) with no mitigation pair, 0.000% against the 3% target, on the RTL of commit fc314a8, before the row issue register. `make perf-rh` on the large build runs at about 1,600 cycles per second and had reached about 2,000,000 of its 20,480,000 cycles when this release was landed. |
+| Neighbor-refresh cost on the release RTL | `make perf-rh` ran both windows (20,480,000 cycles) on both builds with no mitigation pair, 0.000% against the 3% target, but on the RTL of commit fc314a8, before the row issue register. It was not run again on the release RTL, where the CI run `perf_rh_cost` covers 0.24% of a window. |
 | ADR drain with every sweep pending | The specification lets a drain finish every running or pending overflow sweep. At the reference timing set the reference model's worst-case drain bound is 54,502 cycles with no sweep pending and 95,928,218 cycles (about 300 ms at 320 MHz) with every sweep pending on the large build (44,296 and 42,928,414 cycles on the small build), which can outlast a platform's hold-up time. `make adr-during-sweep`, with one sweep running and one waiting, measured 2,401,511 cycles against its bound of 3,011,953 on the large build. The drain is not shortened. |
 | Refused reads in a burst of corrections | A read whose isolation request finds the isolation queue (four entries) full is read again at every isolation end of its subchannel, as the specification says. A burst of more corrected lines than the queue holds therefore still costs about one re-read per refused read and isolation. `iso_queue_full` checks that such reads end with their data, not their count. |
 | Progress bound in formal | The proof tasks `progress` and `progress_wq` cover the bound for one watched request with none served ahead of it, at a small timing set (48 counted cycles, depth 56). The specification's bound at full queue depths is at least about 2,000 counted cycles at any timing set, beyond a bounded proof, so it is checked in simulation only (`a_bank_progress`), and an inductive proof was not tried. |
