@@ -8,4 +8,4 @@ rtl/qz_sched.sv
 dv/unit/sched/tb_sched.sv
 dv/formal/qz_sched_check.sv
 dv/formal/qz_refresh_check.sv
-dv/unit/sched/tb_sched_bind.sv
+dv/formal/qz_sched_bind.sv
