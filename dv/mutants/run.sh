@@ -216,6 +216,11 @@ run_row() {
   finish() {
     echo "$1" >"$build/results/$id"
     printf 'mutants: %-4s %-13s %4ss  %s:%s  %s\n' "$id" "$1" "$(( $(date +%s) - start ))" "$file" "$line" "$2"
+
+    # Keep only the logs of a killed row, so a whole run fits a small disk
+    if [[ $1 == killed ]]; then
+      find "$dir" -mindepth 1 -maxdepth 1 ! -name '*.log' -exec rm -rf {} +
+    fi
   }
 
   if [[ ${base_ok[$test]} -ne 1 ]]; then
