@@ -409,6 +409,7 @@ void Ddr5Model::Impl::close_bank(Ddr5Model& model, int rank, int index, int64_t 
   if (bank.wr > bank.act) {
     gap(model, rank, bg, ba, "tWR", bank.wr, pos, t.wr_to_pre(), "WR to PRE");
   }
+  check_write_floor(model, rank, bg, ba, bank.wr, pos, true, "WR to PRE");
   bank.open = false;
   bank.pre = pos;
 }
@@ -463,6 +464,17 @@ void Ddr5Model::Impl::check_quiet(Ddr5Model& model, int r, int64_t pos, const ch
                   static_cast<long long>(last));
     model.flag(r, -1, -1, rule, text);
   }
+}
+
+// Write data in before a RD of the rank or a PRE of the bank. The WR sits at
+// phase 2, so a PRE at phase 0 of cycle W + N is 4N - 2 nCK after it.
+void Ddr5Model::Impl::check_write_floor(Ddr5Model& model, int r, int bg, int ba, int64_t write, int64_t later,
+                                        bool row_later, const char* what) {
+  if (model.config_.write_floor < 0) {
+    return;
+  }
+  const int cycles = model.config_.write_latency + model.config_.write_floor;
+  gap(model, r, bg, ba, "WRFLOOR", write, later, 4 * cycles - (row_later ? 2 : 0), what);
 }
 
 // Row command floor
@@ -796,6 +808,7 @@ void Ddr5Model::Impl::column_command(Ddr5Model& model, const PhyOut& out, int64_
         gap(model, r, bg, ba, "tRTRS", ranks[o].wr, pos, t.rank_to_rank(), "WR to RD other rank");
       }
     }
+    check_write_floor(model, r, bg, ba, rank.wr, pos, false, "WR to RD of the rank");
     rank.rd_bg[size_t(bg)] = pos;
     rank.rd = pos;
     bank.rd = pos;
@@ -842,6 +855,7 @@ void Ddr5Model::Impl::column_command(Ddr5Model& model, const PhyOut& out, int64_
   // bank allows, counted in nCK, so tWR of an earlier WR also holds off RDA.
   if (out.col_ap && bank.open) {
     int64_t pre = std::max({bank.act + t.tras, bank.rd + t.trtp, bank.wr + t.wr_to_pre()});
+    check_write_floor(model, r, bg, ba, bank.wr, pre, true, "WR to auto-precharge");
     bank.open = false;
     bank.pre = pre;
   }

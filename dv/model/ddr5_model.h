@@ -182,6 +182,11 @@ struct Ddr5Config {
   // timings act as this floor. 0 switches the rule off.
   int row_gap = 2;
 
+  // Controller cycles past the write latency that a RD of the rank and a PRE
+  // of the bank keep after a WR, whatever the timing, so that the write data
+  // is in the array first. A negative value switches the rule off.
+  int write_floor = 3;
+
   // Print each violation to stderr as it is found
   bool print_violations = true;
 
@@ -192,7 +197,8 @@ struct Ddr5Config {
 // One broken rule. The rule tag is the JEDEC name of a timing (tRCD, tRP,
 // tRAS, tRC, tRTP, tWR, tRRD_S, tRRD_L, tFAW, tCCD_S, tCCD_L, tCCD_L_WR,
 // tWTR_S, tWTR_L, tRTW, tRTRS, tRFC, tRFCsb, tREFSBRD, tXP, tXS, tCKSRE,
-// tCPDED, tPD, tRDPDEN, tWRPDEN) or one of ROWGAP (the row_gap floor), STATE (bank or rank state), CMD
+// tCPDED, tPD, tRDPDEN, tWRPDEN) or one of ROWGAP (the row_gap floor), WRFLOOR
+// (the write_floor rule), STATE (bank or rank state), CMD
 // (unknown code or field), WRDATA (write data cycle), REFDEBT, REFPULLIN,
 // REFSB_ORDER (a bank index refreshed twice in one REFsb set), PDE (power-down
 // entry with a read of the rank in flight or its write data not sent), SRE
@@ -277,6 +283,7 @@ class Ddr5Model {
   void set_rh_threshold(int threshold, bool enable = true);
   void set_rows_per_ref(int rows);
   void set_row_gap(int cycles) { config_.row_gap = cycles; }
+  void set_write_floor(int cycles) { config_.write_floor = cycles; }
   const Ddr5Config& config() const { return config_; }
 
   // Row remap of the row-hammer check. Row address r on the PHY is the

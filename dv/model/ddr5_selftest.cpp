@@ -393,8 +393,11 @@ void test_timing() {
     b.rd(5, 0, 0, 0, 0, true);
     b.row(uint64_t(g), RowCmd::kPde);
   }, slow_read);
+  // Switch the write floor off, since a write latency this far past tWR
+  // would flag the auto-precharge before the PDE and SRE rules are reached
   Ddr5Config slow_write = quiet_config();
   slow_write.write_latency = 40;
+  slow_write.write_floor = -1;
   gap_test("WRA to PDE with a long write latency", "PDE", 47, [](Bench& b, int g) {
     b.act(0, 0, 0, 0, 10);
     b.wr(5, 0, 0, 0, 0, true);
@@ -1403,6 +1406,116 @@ void test_row_gap() {
   }
 }
 
+void test_write_floor() {
+  std::printf("-- write data before a RD of the rank or a PRE of the bank\n");
+
+  // Shorten the WR to RD and WR to PRE timings so that only the floor can fire
+  Ddr5Timing short_write;
+  short_write.twtr_s = short_write.twtr_l = short_write.twr = -(short_write.cwl + short_write.burst);
+  const Ddr5Config one_rank = quiet_config();
+  const int floor = one_rank.write_latency + one_rank.write_floor;
+
+  gap_test("write floor WR to RD same bank", "WRFLOOR", floor, [](Bench& b, int g) {
+    b.act(0, 0, 2, 1, 10);
+    b.wr(8, 0, 2, 1, 4);
+    b.rd(8 + uint64_t(g), 0, 2, 1, 4);
+  }, one_rank, short_write);
+  gap_test("write floor WR to RD other bank group", "WRFLOOR", floor, [](Bench& b, int g) {
+    b.act(0, 0, 2, 1, 10);
+    b.act(2, 0, 6, 0, 10);
+    b.wr(8, 0, 2, 1);
+    b.rd(8 + uint64_t(g), 0, 6, 0);
+  }, one_rank, short_write);
+  gap_test("write floor WR to PRE", "WRFLOOR", floor, [](Bench& b, int g) {
+    b.act(0, 0, 3, 2, 10);
+    b.wr(12, 0, 3, 2);
+    b.pre(12 + uint64_t(g), 0, 3, 2);
+  }, one_rank, short_write);
+  gap_test("write floor WR to PREsb", "WRFLOOR", floor, [](Bench& b, int g) {
+    b.act(0, 0, 3, 2, 10);
+    b.wr(12, 0, 3, 2);
+    b.row(12 + uint64_t(g), RowCmd::kPreSb, 0, 0, 2);
+  }, one_rank, short_write);
+  gap_test("write floor WR to PREab", "WRFLOOR", floor, [](Bench& b, int g) {
+    b.act(0, 0, 3, 2, 10);
+    b.wr(12, 0, 3, 2);
+    b.row(12 + uint64_t(g), RowCmd::kPreAb);
+  }, one_rank, short_write);
+
+  // The floor follows the write latency
+  Ddr5Config long_latency = one_rank;
+  long_latency.write_latency = 13;
+  gap_test("write floor WR to RD at write latency 13", "WRFLOOR", 16, [](Bench& b, int g) {
+    b.act(0, 0, 1, 1, 10);
+    b.wr(8, 0, 1, 1);
+    b.rd(8 + uint64_t(g), 0, 1, 1);
+  }, long_latency, short_write);
+  gap_test("write floor WR to PRE at write latency 13", "WRFLOOR", 16, [](Bench& b, int g) {
+    b.act(0, 0, 1, 1, 10);
+    b.wr(8, 0, 1, 1);
+    b.pre(8 + uint64_t(g), 0, 1, 1);
+  }, long_latency, short_write);
+
+  // Auto-precharge counts where the model applies it, which is WR + tWR
+  // here: 4 * 8 - 2 nCK from the WR meets the floor, one nCK less does not
+  for (int offset = 0; offset < 2; ++offset) {
+    Ddr5Timing timing = short_write;
+    timing.twr = 4 * floor - 2 - timing.cwl - timing.burst - offset;
+    Bench b(one_rank, timing);
+    b.act(0, 0, 4, 3, 10);
+    b.wr(20, 0, 4, 3, 0, true);
+    b.run_plan();
+    if (offset == 0) {
+      expect_clean("write floor WRA with its auto-precharge at the floor", b);
+    } else {
+      expect_rule("write floor WRA with its auto-precharge one nCK short", b, "WRFLOOR");
+    }
+  }
+
+  // Other banks, the other rank and a closed bank are free
+  {
+    Ddr5Config two_ranks = quiet_config(2);
+    Bench b(two_ranks, short_write);
+    b.act(0, 0, 1, 1, 10);
+    b.act(2, 0, 1, 2, 10);
+    b.act(4, 1, 5, 0, 10);
+    b.wr(10, 0, 1, 1);
+    b.rd(13, 1, 5, 0);
+    b.pre(14, 0, 1, 2);
+    b.pre(15, 0, 6, 1);
+    b.row(18, RowCmd::kPreSb, 1, 0, 0);
+    b.run_plan();
+    expect_clean("write floor spares other banks, the other rank and closed banks", b);
+  }
+
+  // At the reference timing set every WR timing meets the floor
+  {
+    Bench b;
+    b.act(0, 0, 1, 1, 10);
+    b.act(2, 0, 5, 1, 10);
+    b.wr(8, 0, 1, 1);
+    b.rd(16, 0, 5, 1);
+    b.rd(19, 0, 1, 1, 0, true);
+    b.wr(24, 0, 5, 1, 0, true);
+    b.run_plan();
+    expect_clean("write floor at the reference timing set", b);
+  }
+
+  // Switched off, a RD and a PRE may follow a WR at once
+  {
+    Ddr5Config off = one_rank;
+    off.write_floor = -1;
+    Bench b(off, short_write);
+    b.act(0, 0, 1, 1, 10);
+    b.act(2, 0, 2, 1, 10);
+    b.wr(8, 0, 1, 1);
+    b.rd(9, 0, 2, 1);
+    b.pre(11, 0, 1, 1);
+    b.run_plan();
+    expect_clean("write floor off", b);
+  }
+}
+
 }  // namespace
 
 int main() {
@@ -1415,6 +1528,7 @@ int main() {
   test_faults();
   test_stream();
   test_row_gap();
+  test_write_floor();
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
 }

@@ -150,6 +150,8 @@ struct Ddr5Model::Impl {
   void refresh_rank(int rank);
   void check_quiet(Ddr5Model& model, int rank, int64_t pos, const char* command);
   void check_row_gap(Ddr5Model& model, int rank, int bg, int bank, RowCmd cmd, int64_t pos);
+  void check_write_floor(Ddr5Model& model, int rank, int bg, int bank, int64_t write, int64_t later,
+                         bool row_later, const char* what);
   void check_refresh_done(Ddr5Model& model, int rank, int64_t pos, const char* command);
   void activate_row(Ddr5Model& model, int rank, int index, int row);
   bool orphan(int physical) const;
