@@ -7,7 +7,7 @@
 #include <string>
 #include <vector>
 
-#include "adr_util.h"
+#include "timing_util.h"
 
 using namespace tests;
 
@@ -15,118 +15,10 @@ namespace {
 
 using tb::reg::Timing;
 
-// Timing registers of one run
-struct TimingSet {
-  std::array<uint32_t, tb::reg::kTimingCount> value{};
-  uint32_t refi = tb::reg::kRefiReset;
-  uint32_t pd = QZ_DMC_T_PD_RESET;
-
-  TimingSet() { std::copy(std::begin(tb::reg::kTimingReset), std::end(tb::reg::kTimingReset), value.begin()); }
-  int operator[](Timing index) const { return static_cast<int>(value[index]); }
-
-  std::string text() const {
-    std::string line;
-    char item[32];
-    for (int i = 0; i < tb::reg::kTimingCount; ++i) {
-      std::snprintf(item, sizeof item, "%s=%u ", tb::reg::kTimingName[i], value[i]);
-      line += item;
-    }
-    std::snprintf(item, sizeof item, "T_REFI=%u", refi);
-    return line + item;
-  }
-};
-
-// Register values in DRAM clocks for the device models, from the phase
-// positions: row commands at phase 0 and column commands at phase 2
-qz::Ddr5Timing device_timing(const TimingSet& set) {
-  using namespace tb::reg;
-  qz::Ddr5Timing t;
-  auto same = [&](Timing index) { return 4 * set[index]; };
-  t.trcd = 4 * set[kRcd] + 2;
-  t.trp = same(kRp);
-  t.tras = same(kRas);
-  t.trc = same(kRc);
-  t.trtp = 4 * set[kRtp] - 2;
-  t.twr = 4 * set[kWr] - 2 - t.cwl - t.burst;
-  t.trrd_s = same(kRrdS);
-  t.trrd_l = same(kRrdL);
-  t.tfaw = same(kFaw);
-  t.tccd_s = same(kCcdS);
-  t.tccd_l = same(kCcdL);
-  t.tccd_l_wr = same(kCcdLWr);
-  t.twtr_s = same(kWtrS) - t.cwl - t.burst;
-  t.twtr_l = same(kWtrL) - t.cwl - t.burst;
-  t.cl = same(kRtw) - t.burst - 2 + t.cwl;
-  t.trtrs = same(kRtrs) - t.burst;
-  t.trfc1 = same(kRfc);
-  t.trfcsb = same(kRfcsb);
-  t.trefsbrd = same(kRefsbrd);
-  t.txp = same(kXp);
-  t.txs = same(kXs);
-  t.tcksre = same(kCksre);
-  t.tcpded = same(kCpded);
-  t.tpd = 4 * static_cast<int>(set.pd);
-  t.trefi = 4 * static_cast<int>(set.refi);
-  return t;
-}
-
-struct Setup {
-  TimingSet timing;
-  bool same_bank = false;
-  uint32_t pd_idle = 0;
-  uint32_t starve_cap = QZ_DMC_SCHED_CAP_RESET & QZ_DMC_SCHED_CAP_STARVE_CAP_MASK;
-
-  // Timing register written last, in the access just before the enable
-  int last = -1;
-
-  // Cleared when the caller has reset the controller and queued requests
-  bool reset = true;
-};
-
-// Reset, program the registers with the controller disabled, give the device
-// models the same timing and enable. Requests queued in the AXI master before
-// the call wait at the port and are taken in the first running cycle.
-uint64_t reset_end = 0;
-
-bool start_with(tb::Tb& tb, const Setup& setup, const char* name) {
-  if (setup.reset) {
-    tb.reset();
-    reset_end = tb.cycle;
-  }
-  const TimingSet& set = setup.timing;
-  tb.reg_write(tb::reg::kRefi, set.refi);
-  tb.reg_write(QZ_DMC_T_PD, set.pd);
-  tb.reg_write(tb::reg::kRef, tb::reg::kRefReset | (setup.same_bank ? tb::reg::kRefSameBank : 0));
-  const uint32_t caps = (QZ_DMC_SCHED_CAP_RESET & QZ_DMC_SCHED_CAP_WRITE_AGE_CAP_MASK) | setup.starve_cap;
-  tb.reg_write(QZ_DMC_SCHED_CAP, caps);
-  tb.reg_write(tb::reg::kPdIdle, setup.pd_idle);
-  tb.ref.set_capacity_mib(tb.build.max_capacity_mib());
-
-  // Write the last register once the others have been read back
-  for (int i = 0; i < tb::reg::kTimingCount; ++i)
-    if (i != setup.last) tb.reg_write(tb::reg::kTimingBase + 4 * i, set.value[i]);
-  for (int i = 0; i < tb::reg::kTimingCount; ++i) {
-    if (i == setup.last) continue;
-    const uint32_t seen = tb.reg_read(tb::reg::kTimingBase + 4 * i);
-    tb.check(seen == set.value[i], "%s: %s reads %u after writing %u", name, tb::reg::kTimingName[i], seen,
-             set.value[i]);
-  }
-  for (auto& model : tb.ddr) {
-    model->set_timing(device_timing(set));
-    model->set_write_latency(set[tb::reg::kWl]);
-  }
-  std::printf("%s: %s, REF.SAMEBANK %d, PD_IDLE %u, STARVE_CAP %u\n", name, set.text().c_str(), setup.same_bank,
-              setup.pd_idle, setup.starve_cap);
-
-  // Enable once the tracker has cleared its tables after the reset. The
-  // device models count refresh intervals from the enable, and at a short
-  // T_REFI the wait for the clear would already owe refreshes.
-  while (tb.cycle < reset_end + 2100 && !tb.stop_requested()) tb.tick();
-  if (setup.last >= 0) tb.reg_write(tb::reg::kTimingBase + 4 * setup.last, set.value[setup.last]);
-  tb.enable(false);
-  return tb.wait_for([&] { return (tb.reg_read(tb::reg::kStatus) & tb::reg::kStatusRunning) != 0; }, 8000,
-                     "STATUS.RUNNING after enable");
-}
+// Enable once the tracker has cleared its tables after the reset. The device
+// models count refresh intervals from the enable, and at a short T_REFI the
+// wait for the clear would already owe refreshes.
+constexpr uint64_t kTrackerClear = 2100;
 
 // Every request completes, the controller goes idle and every line reads back
 void finish(tb::Tb& tb, const LineSet& lines) {
@@ -395,7 +287,7 @@ TB_TEST(row_timing_floor) {
     setup.pd_idle = n % 3 == 2 ? 4 : 0;
     char name[48];
     std::snprintf(name, sizeof name, "row_timing_floor set %zu", n);
-    if (!start_with(tb, setup, name)) return;
+    if (!start_with(tb, setup, name, kTrackerClear)) return;
 
     RowWatch watch(tb);
     LineSet lines;
@@ -433,7 +325,7 @@ void pre_then_act(tb::Tb& tb) {
       setup.timing.value[tb::reg::kRc] = 2;
     }
     setup.starve_cap = 4;
-    if (!start_with(tb, setup, name)) return;
+    if (!start_with(tb, setup, name, kTrackerClear)) return;
 
     // Distinct data in both rows, written while the watch is off
     LineSet lines;
@@ -470,7 +362,7 @@ void refresh_closes_hits(tb::Tb& tb) {
     Setup setup;
     setup.same_bank = same_bank;
     setup.timing.refi = same_bank ? 400 : 300;
-    if (!start_with(tb, setup, name)) return;
+    if (!start_with(tb, setup, name, kTrackerClear)) return;
 
     RowWatch watch(tb);
     LineSet lines;
@@ -520,8 +412,7 @@ void last_write_before_enable(tb::Tb& tb) {
     // Requests that meet on one bank and spread over six banks of a rank
     LineSet lines;
     const uint64_t violations = tb.ddr_violations();
-    tb.reset();
-    reset_end = tb.cycle;
+    timing_reset(tb);
     tb.ref.set_capacity_mib(tb.build.max_capacity_mib());
     setup.reset = false;
     write_full(tb, lines, 1, line_at(tb, 0, 0, 5, 0, 0x90, 0));
@@ -532,7 +423,7 @@ void last_write_before_enable(tb::Tb& tb) {
     read_line(tb, id++, line_at(tb, 0, 0, 5, 0, 0x90, 0));
     write_partial(tb, lines, id++, line_at(tb, 0, 0, 0, 0, 0x90, 3));
     if (tb.build.num_ranks > 1) read_line(tb, id++, line_at(tb, 1, 1, 0, 0, 0x90, 2));
-    if (!start_with(tb, setup, name)) return;
+    if (!start_with(tb, setup, name, kTrackerClear)) return;
 
     std::vector<uint64_t> places;
     for (const auto& bank : banks) places.push_back(line_at(tb, 0, 0, bank[0], bank[1], bank[2], 0));
@@ -553,7 +444,7 @@ void last_write_before_enable(tb::Tb& tb) {
 void write_while_enabled(tb::Tb& tb) {
   const char* name = "pipeline_cases locked timing";
   Setup setup;
-  if (!start_with(tb, setup, name)) return;
+  if (!start_with(tb, setup, name, kTrackerClear)) return;
   int refused = 0;
   for (int index = 0; index < tb::reg::kTimingCount; ++index) {
     const uint32_t address = tb::reg::kTimingBase + 4 * index;
