@@ -114,6 +114,18 @@ TB_TEST(random_timing) {
   // The Write data section limits T_WL to 16
   for (int i = 0; i < tb::reg::kTimingCount; ++i)
     setup.timing.value[i] = draw(tb.rng, tb::reg::kTimingReset[i], i == tb::reg::kWl ? 16 : 255);
+
+  // Odd seeds take T_WL to 16 and draw T_WTR_S, T_WTR_L and T_WR below
+  // T_WL + 3, which the controller must serve as T_WL + 3
+  if (tb.options.seed % 2 == 1) {
+    using namespace tb::reg;
+    const uint32_t wl = 16;
+    setup.timing.value[kWl] = wl;
+    for (Timing after_write : {kWtrS, kWtrL, kWr}) {
+      const uint32_t minimum = kTimingReset[after_write];
+      setup.timing.value[after_write] = minimum + static_cast<uint32_t>(tb.rng() % (wl + 3 - minimum));
+    }
+  }
   setup.timing.refi = draw(tb.rng, tb::reg::kRefiReset, 0xffff);
   setup.timing.pd = draw(tb.rng, QZ_DMC_T_PD_RESET, 255);
   setup.same_bank = tb.rng() % 2;
@@ -158,4 +170,165 @@ TB_TEST(random_timing) {
   tb.progress("random_timing: %llu cycles, %llu REFs, %llu PDEs, %llu device-model violations",
               static_cast<unsigned long long>(tb.cycle), static_cast<unsigned long long>(refreshes),
               static_cast<unsigned long long>(power_downs), static_cast<unsigned long long>(tb.ddr_violations()));
+}
+
+namespace {
+
+// Closest RD of a rank and PRE of a bank after a WR, as seen at the PHY ports
+class WriteFloorWatch {
+ public:
+  explicit WriteFloorWatch(tb::Tb& tb)
+      : tb_(tb),
+        rank_write_(tb::kMaxSubch * 2, qz::kNever),
+        bank_write_(tb::kMaxSubch * 2 * qz::kDdr5BanksPerRank, qz::kNever) {
+    tb.on_tick = [this] { sample(); };
+  }
+  ~WriteFloorWatch() { tb_.on_tick = nullptr; }
+
+  uint64_t shortest_read = qz::kNever;
+  uint64_t shortest_pre = qz::kNever;
+  uint64_t reads_near = 0;
+  uint64_t pres_near = 0;
+
+  // A RD or PRE counts as near within this many cycles of the WR
+  uint64_t near = 0;
+
+ private:
+  uint64_t& bank_write(int subch, int rank, int index) {
+    return bank_write_[static_cast<size_t>((subch * 2 + rank) * qz::kDdr5BanksPerRank + index)];
+  }
+
+  void precharged(int subch, int rank, int index, uint64_t now) {
+    const uint64_t write = bank_write(subch, rank, index);
+    if (write == qz::kNever) return;
+    shortest_pre = std::min(shortest_pre, now - write);
+    if (now - write <= near) ++pres_near;
+    bank_write(subch, rank, index) = qz::kNever;
+  }
+
+  void sample() {
+    const uint64_t now = tb_.cycle - 1;
+    for (int s = 0; s < tb_.build.num_subch; ++s) {
+      const qz::PhyOut& out = tb_.phy_pins.out[s];
+      if (out.row_valid) {
+        const auto cmd = static_cast<qz::RowCmd>(out.row_cmd);
+        for (int index = 0; index < qz::kDdr5BanksPerRank; ++index) {
+          const bool named = index == out.row_bg * qz::kDdr5BanksPerGroup + out.row_bank;
+          const bool same_bank_index = index % qz::kDdr5BanksPerGroup == out.row_bank;
+          if ((cmd == qz::RowCmd::kPre && named) || (cmd == qz::RowCmd::kPreSb && same_bank_index) ||
+              cmd == qz::RowCmd::kPreAb)
+            precharged(s, out.row_rank, index, now);
+        }
+      }
+      if (!out.col_valid) continue;
+      uint64_t& rank_write = rank_write_[static_cast<size_t>(s * 2 + out.col_rank)];
+      const int index = out.col_bg * qz::kDdr5BanksPerGroup + out.col_bank;
+      if (out.col_wr) {
+        rank_write = now;
+        bank_write(s, out.col_rank, index) = now;
+      } else if (rank_write != qz::kNever) {
+        shortest_read = std::min(shortest_read, now - rank_write);
+        if (now - rank_write <= near) ++reads_near;
+      }
+    }
+  }
+
+  tb::Tb& tb_;
+  std::vector<uint64_t> rank_write_;
+  std::vector<uint64_t> bank_write_;
+};
+
+}  // namespace
+
+// T_WTR_S, T_WTR_L and T_WR below T_WL + 3, the case in which a read once
+// returned a mix of old and new bytes. Reads follow writes of their own line
+// and bank group back to back, and the device model checks that every RD of
+// a rank and every PRE of a bank waits for the write data.
+TB_TEST(timing_floor_wtr) {
+  using namespace tb::reg;
+  const char* name = "timing_floor_wtr";
+  Setup setup;
+  setup.timing.value[kWl] = 13;
+  setup.timing.value[kWtrL] = 11;
+  setup.timing.value[kWtrS] = 9;
+  setup.timing.value[kWr] = 12;
+  if (!start_with(tb, setup, name)) return;
+  const uint64_t floor = setup.timing[kWl] + 3;
+
+  WriteFloorWatch watch(tb);
+  watch.near = floor + 4;
+  Latency latency(tb);
+  LineSet lines;
+
+  // Sweep a read of a written line from 0 to 39 cycles behind its write
+  const int last_subch = tb.build.num_subch - 1;
+  const int last_rank = tb.build.num_ranks - 1;
+  for (int spacing = 0; spacing < 40 && !tb.stop_requested(); ++spacing) {
+    for (int kind = 0; kind < 2; ++kind) {
+      const uint64_t line = line_at(tb, spacing % 2 ? last_subch : 0, spacing % 3 ? 0 : last_rank, 4, kind,
+                                    0x1c0 + spacing % 2, spacing % 8);
+      if (kind == 0)
+        write_full(tb, lines, 1, line);
+      else
+        write_partial(tb, lines, 2, line);
+
+      // A second line in the bank group and one in another bank group of the rank
+      const uint64_t same_group = line ^ line_at(tb, 0, 0, 0, 1, 0, 0);
+      const uint64_t other_group = line ^ line_at(tb, 0, 0, 1, 0, 0, 0);
+      tb.run(static_cast<uint64_t>(spacing));
+      read_line(tb, 3, line);
+      read_line(tb, 4, same_group);
+      read_line(tb, 5, other_group);
+    }
+    tb.drain(20000);
+  }
+  tb.progress("%s: spacing sweep done, shortest WR to RD of the rank %lld cycles, WR to PRE of the bank %lld cycles",
+              name, watch.shortest_read == qz::kNever ? -1ll : static_cast<long long>(watch.shortest_read),
+              watch.shortest_pre == qz::kNever ? -1ll : static_cast<long long>(watch.shortest_pre));
+
+  // Back to back writes and reads of a few lines in two bank groups, two rows
+  // per bank so that PREs and auto-precharges follow the WRs
+  std::vector<uint64_t> places;
+  for (int s = 0; s < tb.build.num_subch; ++s)
+    for (int r = 0; r < tb.build.num_ranks; ++r)
+      for (int bg : {2, 3})
+        for (int bank = 0; bank < 2; ++bank)
+          for (int row = 0; row < 2; ++row) places.push_back(line_at(tb, s, r, bg, bank, 0x2e0 + 9 * row, 0));
+  const uint64_t start = tb.cycle;
+  while (tb.cycle - start < 4000 && !tb.stop_requested()) {
+    while (tb.axi.reads_outstanding() + tb.axi.writes_outstanding() < 24) {
+      const uint64_t line = places[tb.rng() % places.size()] + line_at(tb, 0, 0, 0, 0, 0, static_cast<int>(tb.rng() % 2));
+      const int id = static_cast<int>(tb.rng() % 16);
+      const int kind = static_cast<int>(tb.rng() % 10);
+      if (kind < 3) {
+        write_full(tb, lines, id, line);
+        read_line(tb, (id + 1) % 16, line);
+      } else if (kind < 5) {
+        write_partial(tb, lines, id, line);
+        read_line(tb, (id + 1) % 16, line);
+      } else if (kind < 8) {
+        read_line(tb, id, line);
+      } else {
+        write_full(tb, lines, id, line);
+      }
+    }
+    tb.tick();
+  }
+  tb.progress("%s: traffic stopped, %zu reads and %zu writes outstanding", name, tb.axi.reads_outstanding(),
+              tb.axi.writes_outstanding());
+  finish(tb, lines, latency, name);
+
+  tb.progress("%s: shortest WR to RD of the rank %lld cycles, WR to PRE of the bank %lld cycles, floor T_WL + 3 = %llu",
+              name, watch.shortest_read == qz::kNever ? -1ll : static_cast<long long>(watch.shortest_read),
+              watch.shortest_pre == qz::kNever ? -1ll : static_cast<long long>(watch.shortest_pre),
+              static_cast<unsigned long long>(floor));
+  tb.progress("%s: %llu RDs and %llu PREs within %llu cycles of a WR, %llu device-model violations", name,
+              static_cast<unsigned long long>(watch.reads_near), static_cast<unsigned long long>(watch.pres_near),
+              static_cast<unsigned long long>(watch.near), static_cast<unsigned long long>(tb.ddr_violations()));
+
+  // The traffic must bring RDs and PREs close to the floor, or it shows nothing
+  tb.check(watch.reads_near > 0, "%s: no RD came within %llu cycles of a WR of its rank", name,
+           static_cast<unsigned long long>(watch.near));
+  tb.check(watch.pres_near > 0, "%s: no PRE came within %llu cycles of a WR to its bank", name,
+           static_cast<unsigned long long>(watch.near));
 }
