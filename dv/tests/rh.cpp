@@ -992,3 +992,88 @@ void rh_cost(tb::Tb& tb, uint64_t cycles, const char* name) {
 TB_TEST(perf_rh_cost) { rh_cost(tb, 25000, "perf_rh_cost"); }
 
 TB_TEST(perf_rh_cost_long) { rh_cost(tb, 21000000, "perf_rh_cost_long"); }
+
+// ACTs that alternate between the two ranks of each subchannel, with decoys
+// and double-sided aggressors in seven banks of every rank, so that triggers
+// of both ranks keep the trigger queue near its limit. No victim may pass the
+// threshold, no trigger may turn into a sweep, and every row command keeps
+// its timing. Large build only.
+TB_TEST(rh_two_rank_acts) {
+  const char* name = "rh_two_rank_acts";
+  if (tb.build.num_ranks < 2) {
+    tb.error("%s: the build has one rank", name);
+    return;
+  }
+  RhSettings settings;
+  settings.threshold = 24;
+  const uint32_t point = settings.trigger_point();
+  if (!rh_start(tb, settings, name)) return;
+  Hammer hammer(tb, settings);
+
+  // Seven banks of each rank, fourteen aggressors per rank within its table
+  std::vector<Bank> places;
+  for (int s = 0; s < tb.build.num_subch; ++s)
+    for (int i = 0; i < 7; ++i)
+      for (int r = 0; r < 2; ++r) places.push_back(Bank{s, r, i, (3 * i + r) % 4});
+
+  // Load the counters of every bank with decoys just short of the trigger
+  // point, both ranks at once
+  int id = 0;
+  for (const Bank& b : places) {
+    Stream stream;
+    stream.id = id++ % 16;
+    stream.bank = b;
+    stream.depth = 2;
+    for (int k = 0; k < 3; ++k) stream.rows.push_back(random_row(tb));
+    stream.targets.assign(stream.rows.size(), point - 2);
+    hammer.streams.push_back(stream);
+  }
+  if (!hammer.run(300000, "rh_two_rank_acts decoys")) return;
+  hammer.settle();
+  for (int s = 0; s < tb.build.num_subch; ++s)
+    tb.check(mitigations(tb, s) == 0, "%s: subchannel %d has %u neighbor refreshes after decoys only", name, s,
+             mitigations(tb, s));
+  tb.progress("%s: %zu decoy rows at %u ACTs", name, hammer.acts.size(), point - 2);
+
+  // Double-sided aggressors in every bank, both ranks interleaved
+  for (const Bank& b : places) {
+    const int victim = random_row(tb);
+    Stream stream;
+    stream.id = id++ % 16;
+    stream.bank = b;
+    stream.rows = {victim - 1, victim + 1};
+    stream.targets.assign(2, 6 * settings.threshold);
+    stream.depth = 2;
+    seed_rows(tb, b, stream.rows);
+    hammer.streams.push_back(stream);
+  }
+  if (!hammer.run(600000, "rh_two_rank_acts aggressors")) return;
+  check_mitigations(tb, hammer, name);
+  check_no_sweep(tb, name);
+
+  // ACTs of a subchannel in cycle order, with their ranks
+  for (int s = 0; s < tb.build.num_subch; ++s) {
+    std::vector<std::pair<uint64_t, int>> order;
+    for (const auto& entry : hammer.act_cycles) {
+      const Bank b = bank_of_key(entry.first);
+      if (b.subch != s) continue;
+      for (uint64_t cycle : entry.second) order.emplace_back(cycle, b.rank);
+    }
+    std::sort(order.begin(), order.end());
+    uint64_t other_rank[3] = {0, 0, 0};
+    for (size_t n = 1; n < order.size(); ++n) {
+      const uint64_t distance = order[n].first - order[n - 1].first;
+      if (order[n].second != order[n - 1].second && distance <= 2) ++other_rank[distance];
+    }
+    const uint64_t victims = tb.ddr[s]->stats().max_victim_count;
+    tb.progress("%s: subchannel %d, %zu ACTs, %llu followed by the other rank's ACT one cycle later and %llu two "
+                "cycles later, largest victim count %llu of %u",
+                name, s, order.size(), static_cast<unsigned long long>(other_rank[1]),
+                static_cast<unsigned long long>(other_rank[2]), static_cast<unsigned long long>(victims),
+                settings.threshold);
+    tb.check(other_rank[1] + other_rank[2] > 0, "%s: subchannel %d never took ACTs of both ranks within two cycles",
+             name, s);
+    tb.check(victims <= settings.threshold, "%s: subchannel %d has a victim count of %llu, threshold %u", name, s,
+             static_cast<unsigned long long>(victims), settings.threshold);
+  }
+}
