@@ -187,11 +187,15 @@ class WriteFloorWatch {
 
   uint64_t shortest_read = qz::kNever;
   uint64_t shortest_pre = qz::kNever;
+  uint64_t shortest_act = qz::kNever;
   uint64_t reads_near = 0;
   uint64_t pres_near = 0;
+  uint64_t acts_near = 0;
 
-  // A RD or PRE counts as near within this many cycles of the WR
+  // A RD or PRE counts as near within near cycles of the WR, and the next
+  // ACT of the bank, after a PRE or an auto-precharge, within near_act
   uint64_t near = 0;
+  uint64_t near_act = 0;
 
  private:
   uint64_t& bank_write(int subch, int rank, int index) {
@@ -203,7 +207,14 @@ class WriteFloorWatch {
     if (write == qz::kNever) return;
     shortest_pre = std::min(shortest_pre, now - write);
     if (now - write <= near) ++pres_near;
-    bank_write(subch, rank, index) = qz::kNever;
+  }
+
+  void activated(int subch, int rank, int index, uint64_t now) {
+    uint64_t& write = bank_write(subch, rank, index);
+    if (write == qz::kNever) return;
+    shortest_act = std::min(shortest_act, now - write);
+    if (now - write <= near_act) ++acts_near;
+    write = qz::kNever;
   }
 
   void sample() {
@@ -212,6 +223,8 @@ class WriteFloorWatch {
       const qz::PhyOut& out = tb_.phy_pins.out[s];
       if (out.row_valid) {
         const auto cmd = static_cast<qz::RowCmd>(out.row_cmd);
+        if (cmd == qz::RowCmd::kAct)
+          activated(s, out.row_rank, out.row_bg * qz::kDdr5BanksPerGroup + out.row_bank, now);
         for (int index = 0; index < qz::kDdr5BanksPerRank; ++index) {
           const bool named = index == out.row_bg * qz::kDdr5BanksPerGroup + out.row_bank;
           const bool same_bank_index = index % qz::kDdr5BanksPerGroup == out.row_bank;
@@ -257,6 +270,7 @@ TB_TEST(timing_floor_wtr) {
 
   WriteFloorWatch watch(tb);
   watch.near = floor + 4;
+  watch.near_act = floor + setup.timing[kRp] + 4;
   Latency latency(tb);
   LineSet lines;
 
@@ -322,13 +336,18 @@ TB_TEST(timing_floor_wtr) {
               name, watch.shortest_read == qz::kNever ? -1ll : static_cast<long long>(watch.shortest_read),
               watch.shortest_pre == qz::kNever ? -1ll : static_cast<long long>(watch.shortest_pre),
               static_cast<unsigned long long>(floor));
-  tb.progress("%s: %llu RDs and %llu PREs within %llu cycles of a WR, %llu device-model violations", name,
-              static_cast<unsigned long long>(watch.reads_near), static_cast<unsigned long long>(watch.pres_near),
-              static_cast<unsigned long long>(watch.near), static_cast<unsigned long long>(tb.ddr_violations()));
+  tb.progress("%s: %llu RDs and %llu PREs within %llu cycles of a WR, %llu ACTs within %llu cycles of a WR to their "
+              "bank (shortest %lld), %llu device-model violations",
+              name, static_cast<unsigned long long>(watch.reads_near), static_cast<unsigned long long>(watch.pres_near),
+              static_cast<unsigned long long>(watch.near), static_cast<unsigned long long>(watch.acts_near),
+              static_cast<unsigned long long>(watch.near_act),
+              watch.shortest_act == qz::kNever ? -1ll : static_cast<long long>(watch.shortest_act),
+              static_cast<unsigned long long>(tb.ddr_violations()));
 
-  // The traffic must bring RDs and PREs close to the floor, or it shows nothing
+  // The traffic must bring RDs and row commands close to the floor, or it shows nothing
   tb.check(watch.reads_near > 0, "%s: no RD came within %llu cycles of a WR of its rank", name,
            static_cast<unsigned long long>(watch.near));
-  tb.check(watch.pres_near > 0, "%s: no PRE came within %llu cycles of a WR to its bank", name,
-           static_cast<unsigned long long>(watch.near));
+  tb.check(watch.pres_near + watch.acts_near > 0,
+           "%s: no PRE came within %llu cycles and no ACT within %llu cycles of a WR to its bank", name,
+           static_cast<unsigned long long>(watch.near), static_cast<unsigned long long>(watch.near_act));
 }

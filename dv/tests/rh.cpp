@@ -993,65 +993,10 @@ TB_TEST(perf_rh_cost) { rh_cost(tb, 25000, "perf_rh_cost"); }
 
 TB_TEST(perf_rh_cost_long) { rh_cost(tb, 21000000, "perf_rh_cost_long"); }
 
-// ACTs that alternate between the two ranks of each subchannel, with decoys
-// and double-sided aggressors in seven banks of every rank, so that triggers
-// of both ranks keep the trigger queue near its limit. No victim may pass the
-// threshold, no trigger may turn into a sweep, and every row command keeps
-// its timing. Large build only.
-TB_TEST(rh_two_rank_acts) {
-  const char* name = "rh_two_rank_acts";
-  if (tb.build.num_ranks < 2) {
-    tb.error("%s: the build has one rank", name);
-    return;
-  }
-  RhSettings settings;
-  settings.threshold = 24;
-  const uint32_t point = settings.trigger_point();
-  if (!rh_start(tb, settings, name)) return;
-  Hammer hammer(tb, settings);
+namespace {
 
-  // Seven banks of each rank, fourteen aggressors per rank within its table
-  std::vector<Bank> places;
-  for (int s = 0; s < tb.build.num_subch; ++s)
-    for (int i = 0; i < 7; ++i)
-      for (int r = 0; r < 2; ++r) places.push_back(Bank{s, r, i, (3 * i + r) % 4});
-
-  // Load the counters of every bank with decoys just short of the trigger
-  // point, both ranks at once
-  int id = 0;
-  for (const Bank& b : places) {
-    Stream stream;
-    stream.id = id++ % 16;
-    stream.bank = b;
-    stream.depth = 2;
-    for (int k = 0; k < 3; ++k) stream.rows.push_back(random_row(tb));
-    stream.targets.assign(stream.rows.size(), point - 2);
-    hammer.streams.push_back(stream);
-  }
-  if (!hammer.run(300000, "rh_two_rank_acts decoys")) return;
-  hammer.settle();
-  for (int s = 0; s < tb.build.num_subch; ++s)
-    tb.check(mitigations(tb, s) == 0, "%s: subchannel %d has %u neighbor refreshes after decoys only", name, s,
-             mitigations(tb, s));
-  tb.progress("%s: %zu decoy rows at %u ACTs", name, hammer.acts.size(), point - 2);
-
-  // Double-sided aggressors in every bank, both ranks interleaved
-  for (const Bank& b : places) {
-    const int victim = random_row(tb);
-    Stream stream;
-    stream.id = id++ % 16;
-    stream.bank = b;
-    stream.rows = {victim - 1, victim + 1};
-    stream.targets.assign(2, 6 * settings.threshold);
-    stream.depth = 2;
-    seed_rows(tb, b, stream.rows);
-    hammer.streams.push_back(stream);
-  }
-  if (!hammer.run(600000, "rh_two_rank_acts aggressors")) return;
-  check_mitigations(tb, hammer, name);
-  check_no_sweep(tb, name);
-
-  // ACTs of a subchannel in cycle order, with their ranks
+// ACTs of both ranks of a subchannel within two cycles of each other
+void check_rank_alternation(tb::Tb& tb, const Hammer& hammer, const RhSettings& settings, const char* name) {
   for (int s = 0; s < tb.build.num_subch; ++s) {
     std::vector<std::pair<uint64_t, int>> order;
     for (const auto& entry : hammer.act_cycles) {
@@ -1076,4 +1021,109 @@ TB_TEST(rh_two_rank_acts) {
     tb.check(victims <= settings.threshold, "%s: subchannel %d has a victim count of %llu, threshold %u", name, s,
              static_cast<unsigned long long>(victims), settings.threshold);
   }
+}
+
+// Decoys just short of the trigger point in seven banks of every rank, then
+// a double-sided pair per bank to the given ACTs, both ranks at once
+bool hammer_both_ranks(tb::Tb& tb, Hammer& hammer, const RhSettings& settings, uint32_t aggressor_acts,
+                       const char* name) {
+  const uint32_t point = settings.trigger_point();
+  std::vector<Bank> places;
+  for (int s = 0; s < tb.build.num_subch; ++s)
+    for (int i = 0; i < 7; ++i)
+      for (int r = 0; r < 2; ++r) places.push_back(Bank{s, r, i, (3 * i + r) % 4});
+
+  // Load the counters of every bank with decoys
+  int id = 0;
+  for (const Bank& b : places) {
+    Stream stream;
+    stream.id = id++ % 16;
+    stream.bank = b;
+    stream.depth = 2;
+    for (int k = 0; k < 3; ++k) stream.rows.push_back(random_row(tb));
+    stream.targets.assign(stream.rows.size(), point - 2);
+    hammer.streams.push_back(stream);
+  }
+  if (!hammer.run(300000, name)) return false;
+  hammer.settle();
+  for (int s = 0; s < tb.build.num_subch; ++s)
+    tb.check(mitigations(tb, s) == 0, "%s: subchannel %d has %u neighbor refreshes after decoys only", name, s,
+             mitigations(tb, s));
+  tb.progress("%s: %zu decoy rows at %u ACTs", name, hammer.acts.size(), point - 2);
+
+  // Aggressors in every bank, both ranks interleaved
+  for (const Bank& b : places) {
+    const int victim = random_row(tb);
+    Stream stream;
+    stream.id = id++ % 16;
+    stream.bank = b;
+    stream.rows = {victim - 1, victim + 1};
+    stream.targets.assign(2, aggressor_acts);
+    stream.depth = 2;
+    seed_rows(tb, b, stream.rows);
+    hammer.streams.push_back(stream);
+  }
+  return true;
+}
+
+}  // namespace
+
+// ACTs that alternate between the two ranks of each subchannel, with decoys
+// and double-sided aggressors in seven banks of every rank, so that triggers
+// of both ranks keep the trigger queue near its limit. Fourteen aggressors
+// per rank fit the table, and three thresholds' worth of ACTs each keep their
+// victims below the trigger point. No victim may pass the threshold, no
+// trigger may turn into a sweep, and every row command keeps its timing.
+// Large build only.
+TB_TEST(rh_two_rank_acts) {
+  const char* name = "rh_two_rank_acts";
+  if (tb.build.num_ranks < 2) {
+    tb.error("%s: the build has one rank", name);
+    return;
+  }
+  RhSettings settings;
+  settings.threshold = 24;
+  if (!rh_start(tb, settings, name)) return;
+  Hammer hammer(tb, settings);
+  if (!hammer_both_ranks(tb, hammer, settings, 3 * settings.threshold, name)) return;
+  if (!hammer.run(600000, name)) return;
+  check_mitigations(tb, hammer, name);
+  check_no_sweep(tb, name);
+  check_rank_alternation(tb, hammer, settings, name);
+}
+
+// The same traffic to six thresholds' worth of ACTs per aggressor, so that
+// the victims of the aggressors trigger too and the table of a rank
+// overflows. Once a sweep has run for 4,000 cycles with both ranks still
+// hammered, a reset ends it. Large build only.
+TB_TEST(rh_two_rank_sweep) {
+  const char* name = "rh_two_rank_sweep";
+  if (tb.build.num_ranks < 2) {
+    tb.error("%s: the build has one rank", name);
+    return;
+  }
+  RhSettings settings;
+  settings.threshold = 24;
+  if (!rh_start(tb, settings, name)) return;
+  {
+    Hammer hammer(tb, settings);
+    if (!hammer_both_ranks(tb, hammer, settings, 6 * settings.threshold, name)) return;
+    const bool swept = hammer.wait([&] { return (tb.reg_read(QZ_DMC_STATUS) & QZ_DMC_STATUS_RH_SWEEP_MASK) != 0; },
+                                   400000, "a sweep");
+    if (!swept) return;
+    tb.progress("%s: sweep running, RH_SWEEP_COUNT 0x%08x", name, tb.reg_read(QZ_DMC_RH_SWEEP_COUNT));
+    hammer.run_cycles(4000);
+    check_rank_alternation(tb, hammer, settings, name);
+  }
+
+  // A reset ends the sweep, and every bank serves reads again
+  if (!rh_start(tb, settings, name)) return;
+  Hammer hammer(tb, settings);
+  Stream stream;
+  stream.bank = Bank{0, 1, 1, 0};
+  stream.rows = {random_row(tb)};
+  stream.targets = {settings.trigger_point() - 1};
+  hammer.streams.push_back(stream);
+  hammer.run(50000, "rh_two_rank_sweep after the reset");
+  check_mitigations(tb, hammer, name);
 }
