@@ -1023,10 +1023,48 @@ void check_rank_alternation(tb::Tb& tb, const Hammer& hammer, const RhSettings& 
   }
 }
 
+// Trigger queue of each subchannel as the ACTs at the PHY imply it. A row
+// triggers at every trigger point's worth of its ACTs, and a neighbor refresh
+// of an aggressor activates three rows that no stream reads, so a refresh is
+// taken as done at every third such ACT. Collisions in the count-min table
+// can bring a trigger earlier, so the figure is an estimate.
+void print_queue_estimate(tb::Tb& tb, const Hammer& hammer, const std::set<uint64_t>& host_rows,
+                          const RhSettings& settings, const char* name) {
+  for (int s = 0; s < tb.build.num_subch; ++s) {
+    std::vector<std::pair<uint64_t, int>> events;
+    for (const auto& entry : hammer.act_cycles) {
+      if (bank_of_key(entry.first).subch != s) continue;
+      const bool host = host_rows.count(entry.first) != 0;
+      for (size_t n = 0; n < entry.second.size(); ++n) {
+        if ((n + 1) % settings.trigger_point() == 0) events.emplace_back(entry.second[n], 3);
+        if (!host) events.emplace_back(entry.second[n], -1);
+      }
+    }
+    std::sort(events.begin(), events.end());
+    int thirds = 0;
+    int largest = 0;
+    uint64_t cycles_above = 0;
+    uint64_t since = qz::kNever;
+    for (const auto& event : events) {
+      thirds += event.second;
+      const int queued = (thirds + 2) / 3;
+      largest = std::max(largest, queued);
+      if (queued > 3 && since == qz::kNever) since = event.first;
+      if (queued <= 3 && since != qz::kNever) {
+        cycles_above += event.first - since;
+        since = qz::kNever;
+      }
+    }
+    tb.progress("%s: subchannel %d, trigger queue estimated at up to %d of 8, with more than 3 queued for %llu cycles",
+                name, s, largest, static_cast<unsigned long long>(cycles_above));
+  }
+}
+
 // Decoys just short of the trigger point in seven banks of every rank, then
-// a double-sided pair per bank to the given ACTs, both ranks at once
+// a double-sided pair per bank to the given ACTs, both ranks at once. Every
+// row that a stream reads goes into host_rows.
 bool hammer_both_ranks(tb::Tb& tb, Hammer& hammer, const RhSettings& settings, uint32_t aggressor_acts,
-                       const char* name) {
+                       std::set<uint64_t>& host_rows, const char* name) {
   const uint32_t point = settings.trigger_point();
   std::vector<Bank> places;
   for (int s = 0; s < tb.build.num_subch; ++s)
@@ -1063,6 +1101,9 @@ bool hammer_both_ranks(tb::Tb& tb, Hammer& hammer, const RhSettings& settings, u
     seed_rows(tb, b, stream.rows);
     hammer.streams.push_back(stream);
   }
+  for (const auto& entry : hammer.acts) host_rows.insert(entry.first);
+  for (const Stream& stream : hammer.streams)
+    for (int row : stream.rows) host_rows.insert(row_key(stream.bank, row));
   return true;
 }
 
@@ -1085,11 +1126,13 @@ TB_TEST(rh_two_rank_acts) {
   settings.threshold = 24;
   if (!rh_start(tb, settings, name)) return;
   Hammer hammer(tb, settings);
-  if (!hammer_both_ranks(tb, hammer, settings, 3 * settings.threshold, name)) return;
+  std::set<uint64_t> host_rows;
+  if (!hammer_both_ranks(tb, hammer, settings, 3 * settings.threshold, host_rows, name)) return;
   if (!hammer.run(600000, name)) return;
   check_mitigations(tb, hammer, name);
   check_no_sweep(tb, name);
   check_rank_alternation(tb, hammer, settings, name);
+  print_queue_estimate(tb, hammer, host_rows, settings, name);
 }
 
 // The same traffic to six thresholds' worth of ACTs per aggressor, so that
@@ -1107,7 +1150,8 @@ TB_TEST(rh_two_rank_sweep) {
   if (!rh_start(tb, settings, name)) return;
   {
     Hammer hammer(tb, settings);
-    if (!hammer_both_ranks(tb, hammer, settings, 6 * settings.threshold, name)) return;
+    std::set<uint64_t> host_rows;
+    if (!hammer_both_ranks(tb, hammer, settings, 6 * settings.threshold, host_rows, name)) return;
     const bool swept = hammer.wait([&] { return (tb.reg_read(QZ_DMC_STATUS) & QZ_DMC_STATUS_RH_SWEEP_MASK) != 0; },
                                    400000, "a sweep");
     if (!swept) return;
