@@ -38,23 +38,16 @@ struct TimingSet {
 // cycles is 4N nCK between two row or two column commands, 4N + 2 from a row
 // to a column command and 4N - 2 from a column to a row command. The
 // composite rules of the model keep their CWL and burst terms.
-//
-// T_WTR_S, T_WTR_L and T_WR are given as the controller serves them, at
-// least T_WL + 3, because the device applies an auto-precharge at its own
-// tWR and must not close the bank before the write data is in.
 inline qz::Ddr5Timing device_timing(const TimingSet& set) {
   using namespace tb::reg;
   qz::Ddr5Timing t;
-  auto same = [&](Timing index) {
-    const bool after_write = index == kWtrS || index == kWtrL || index == kWr;
-    return 4 * (after_write ? std::max(set[index], set[kWl] + 3) : set[index]);
-  };
+  auto same = [&](Timing index) { return 4 * set[index]; };
   t.trcd = 4 * set[kRcd] + 2;
   t.trp = same(kRp);
   t.tras = same(kRas);
   t.trc = same(kRc);
   t.trtp = 4 * set[kRtp] - 2;
-  t.twr = same(kWr) - 2 - t.cwl - t.burst;
+  t.twr = 4 * set[kWr] - 2 - t.cwl - t.burst;
   t.trrd_s = same(kRrdS);
   t.trrd_l = same(kRrdL);
   t.tfaw = same(kFaw);
