@@ -110,26 +110,37 @@ uint32_t draw(std::mt19937_64& rng, uint32_t minimum, uint32_t largest) {
 // specification (the reset value, which is the JEDEC minimum converted), with
 // mixed traffic over several banks and ranks
 TB_TEST(random_timing) {
+  using namespace tb::reg;
   Setup setup;
-  // The Write data section limits T_WL to 16
-  for (int i = 0; i < tb::reg::kTimingCount; ++i)
-    setup.timing.value[i] = draw(tb.rng, tb::reg::kTimingReset[i], i == tb::reg::kWl ? 16 : 255);
 
-  // Odd seeds take T_WL to 16 and draw T_WTR_S, T_WTR_L and T_WR below
-  // T_WL + 3, which the controller must serve as T_WL + 3
-  if (tb.options.seed % 2 == 1) {
-    using namespace tb::reg;
-    const uint32_t wl = 16;
-    setup.timing.value[kWl] = wl;
-    for (Timing after_write : {kWtrS, kWtrL, kWr}) {
-      const uint32_t minimum = kTimingReset[after_write];
-      setup.timing.value[after_write] = minimum + static_cast<uint32_t>(tb.rng() % (wl + 3 - minimum));
-    }
+  // The Write data section limits T_WL to 16, and the write timings meet
+  // their relations to it, or the enable is refused
+  setup.timing.value[kWl] = draw(tb.rng, kTimingReset[kWl], 16);
+  for (int i = 0; i < kTimingCount; ++i) {
+    if (i == kWl) continue;
+    uint32_t minimum = kTimingReset[i];
+    if (i == kWtrS || i == kWtrL || i == kWr)
+      minimum = std::max<uint32_t>(minimum, setup.timing.value[kWl] + write_relation(static_cast<Timing>(i)));
+    setup.timing.value[i] = draw(tb.rng, minimum, 255);
   }
   setup.timing.refi = draw(tb.rng, tb::reg::kRefiReset, 0xffff);
   setup.timing.pd = draw(tb.rng, QZ_DMC_T_PD_RESET, 255);
   setup.same_bank = tb.rng() % 2;
   setup.pd_idle = tb.rng() % 2 ? 1 + static_cast<uint32_t>(tb.rng() % 64) : 0;
+
+  // Odd seeds first offer the set with one write timing 1 to 3 cycles short
+  // of its relation, which must be refused
+  if (tb.options.seed % 2 == 1) {
+    const Timing short_ones[] = {kWtrS, kWtrL, kWr};
+    const Timing index = short_ones[tb.rng() % 3];
+    Setup broken = setup;
+    const uint32_t limit = setup.timing.value[kWl] + write_relation(index);
+    broken.timing.value[index] = limit - 1 - static_cast<uint32_t>(tb.rng() % 3);
+    std::printf("random_timing: %s set %u below T_WL + %d\n", kTimingName[index], broken.timing.value[index],
+                write_relation(index));
+    expect_enable_refused(tb, broken, "random_timing refused");
+    if (tb.stop_requested()) return;
+  }
   if (!start_with(tb, setup, "random_timing")) return;
 
   // Lines in two rows of four banks of every rank
@@ -192,9 +203,10 @@ class WriteFloorWatch {
   uint64_t pres_near = 0;
   uint64_t acts_near = 0;
 
-  // A RD or PRE counts as near within near cycles of the WR, and the next
-  // ACT of the bank, after a PRE or an auto-precharge, within near_act
+  // A RD, a PRE and the next ACT of the bank after a PRE or an
+  // auto-precharge count as near within these cycles of the WR
   uint64_t near = 0;
+  uint64_t near_pre = 0;
   uint64_t near_act = 0;
 
  private:
@@ -206,7 +218,7 @@ class WriteFloorWatch {
     const uint64_t write = bank_write(subch, rank, index);
     if (write == qz::kNever) return;
     shortest_pre = std::min(shortest_pre, now - write);
-    if (now - write <= near) ++pres_near;
+    if (now - write <= near_pre) ++pres_near;
   }
 
   void activated(int subch, int rank, int index, uint64_t now) {
@@ -253,24 +265,45 @@ class WriteFloorWatch {
 
 }  // namespace
 
-// T_WTR_S, T_WTR_L and T_WR below T_WL + 3, the case in which a read once
-// returned a mix of old and new bytes. Reads follow writes of their own line
-// and bank group back to back, and the device model checks that every RD of
-// a rank and every PRE of a bank waits for the write data.
+// T_WTR_S, T_WTR_L and T_WR below their relations to T_WL, the case in
+// which a read once returned a mix of old and new bytes, must be refused at
+// the enable. At a set on the relations, reads follow writes of their own
+// line and bank group back to back, and the device model checks that every
+// RD of a rank and every PRE of a bank waits for the write data.
 TB_TEST(timing_floor_wtr) {
   using namespace tb::reg;
   const char* name = "timing_floor_wtr";
+
+  // The set of the known corruption case must be refused
+  Setup broken;
+  broken.timing.value[kWl] = 13;
+  broken.timing.value[kWtrL] = 11;
+  broken.timing.value[kWtrS] = 9;
+  broken.timing.value[kWr] = 12;
+  const bool refused = expect_enable_refused(tb, broken, "timing_floor_wtr refused");
+
+  // So must a set one cycle short of a single relation, and one that meets
+  // every relation exactly is taken. Skip the short sets where the enable
+  // above was taken, so that the traffic still runs.
   Setup setup;
   setup.timing.value[kWl] = 13;
-  setup.timing.value[kWtrL] = 11;
-  setup.timing.value[kWtrS] = 9;
-  setup.timing.value[kWr] = 12;
+  for (Timing index : {kWtrS, kWtrL, kWr}) setup.timing.value[index] = 13 + write_relation(index);
+  for (Timing index : {kWtrS, kWtrL, kWr}) {
+    if (tb.stop_requested()) return;
+    if (!refused) break;
+    Setup one_short = setup;
+    --one_short.timing.value[index];
+    char text[64];
+    std::snprintf(text, sizeof text, "timing_floor_wtr %s one short", kTimingName[index]);
+    expect_enable_refused(tb, one_short, text);
+  }
   if (!start_with(tb, setup, name)) return;
   const uint64_t floor = setup.timing[kWl] + 3;
 
   WriteFloorWatch watch(tb);
-  watch.near = floor + 4;
-  watch.near_act = floor + setup.timing[kRp] + 4;
+  watch.near = setup.timing[kWtrS] + 4;
+  watch.near_pre = setup.timing[kWr] + 4;
+  watch.near_act = setup.timing[kWr] + setup.timing[kRp] + 4;
   Latency latency(tb);
   LineSet lines;
 
@@ -332,22 +365,23 @@ TB_TEST(timing_floor_wtr) {
               tb.axi.writes_outstanding());
   finish(tb, lines, latency, name);
 
-  tb.progress("%s: shortest WR to RD of the rank %lld cycles, WR to PRE of the bank %lld cycles, floor T_WL + 3 = %llu",
+  tb.progress("%s: shortest WR to RD of the rank %lld cycles, WR to PRE of the bank %lld cycles, WR to ACT of the "
+              "bank %lld cycles, end of write data T_WL + 3 = %llu",
               name, watch.shortest_read == qz::kNever ? -1ll : static_cast<long long>(watch.shortest_read),
               watch.shortest_pre == qz::kNever ? -1ll : static_cast<long long>(watch.shortest_pre),
-              static_cast<unsigned long long>(floor));
-  tb.progress("%s: %llu RDs and %llu PREs within %llu cycles of a WR, %llu ACTs within %llu cycles of a WR to their "
-              "bank (shortest %lld), %llu device-model violations",
-              name, static_cast<unsigned long long>(watch.reads_near), static_cast<unsigned long long>(watch.pres_near),
-              static_cast<unsigned long long>(watch.near), static_cast<unsigned long long>(watch.acts_near),
-              static_cast<unsigned long long>(watch.near_act),
               watch.shortest_act == qz::kNever ? -1ll : static_cast<long long>(watch.shortest_act),
+              static_cast<unsigned long long>(floor));
+  tb.progress("%s: %llu RDs within %llu, %llu PREs within %llu and %llu ACTs within %llu cycles of a WR, %llu "
+              "device-model violations",
+              name, static_cast<unsigned long long>(watch.reads_near), static_cast<unsigned long long>(watch.near),
+              static_cast<unsigned long long>(watch.pres_near), static_cast<unsigned long long>(watch.near_pre),
+              static_cast<unsigned long long>(watch.acts_near), static_cast<unsigned long long>(watch.near_act),
               static_cast<unsigned long long>(tb.ddr_violations()));
 
-  // The traffic must bring RDs and row commands close to the floor, or it shows nothing
+  // The traffic must bring RDs and row commands close to their timings, or it shows nothing
   tb.check(watch.reads_near > 0, "%s: no RD came within %llu cycles of a WR of its rank", name,
            static_cast<unsigned long long>(watch.near));
   tb.check(watch.pres_near + watch.acts_near > 0,
            "%s: no PRE came within %llu cycles and no ACT within %llu cycles of a WR to its bank", name,
-           static_cast<unsigned long long>(watch.near), static_cast<unsigned long long>(watch.near_act));
+           static_cast<unsigned long long>(watch.near_pre), static_cast<unsigned long long>(watch.near_act));
 }

@@ -83,6 +83,23 @@ struct Setup {
   bool reset = true;
 };
 
+// The enable is refused while a write timing is short of T_WL by these
+// cycles: the end of the write data, tWTR_L and tWR at the reference clock
+constexpr int kWtrSOverWl = 3;
+constexpr int kWtrLOverWl = 6;
+constexpr int kWrOverWl = 13;
+
+inline int write_relation(tb::reg::Timing index) {
+  return index == tb::reg::kWtrS ? kWtrSOverWl : index == tb::reg::kWtrL ? kWtrLOverWl : kWrOverWl;
+}
+
+inline bool meets_write_relations(const TimingSet& set) {
+  using namespace tb::reg;
+  for (Timing index : {kWtrS, kWtrL, kWr})
+    if (set[index] < set[kWl] + write_relation(index)) return false;
+  return true;
+}
+
 // Cycle in which the last reset of a timing test ended
 inline uint64_t timing_reset_end = 0;
 
@@ -91,11 +108,9 @@ inline void timing_reset(tb::Tb& tb) {
   timing_reset_end = tb.cycle;
 }
 
-// Reset, program the registers with the controller disabled, read them back,
-// give the device models the same timing and enable, no earlier than settle
-// cycles after the reset. Requests queued in the AXI master before the call
-// wait at the port and are taken in the first running cycle.
-inline bool start_with(tb::Tb& tb, const Setup& setup, const char* name, uint64_t settle = 0) {
+// Reset, program the registers with the controller disabled, read them back
+// and give the device models the same timing
+inline void program_registers(tb::Tb& tb, const Setup& setup, const char* name) {
   if (setup.reset) timing_reset(tb);
   const TimingSet& set = setup.timing;
   tb.reg_write(tb::reg::kRefi, set.refi);
@@ -125,12 +140,51 @@ inline bool start_with(tb::Tb& tb, const Setup& setup, const char* name, uint64_
   }
   std::printf("%s: %s, REF.SAMEBANK %d, STARVE_CAP %u, PD_IDLE %u\n", name, set.text().c_str(), setup.same_bank,
               setup.starve_cap, setup.pd_idle);
+}
 
+// Program the registers and enable, no earlier than settle cycles after the
+// reset. Requests queued in the AXI master before the call wait at the port
+// and are taken in the first running cycle.
+inline bool start_with(tb::Tb& tb, const Setup& setup, const char* name, uint64_t settle = 0) {
+  program_registers(tb, setup, name);
+  const TimingSet& set = setup.timing;
   while (tb.cycle < timing_reset_end + settle && !tb.stop_requested()) tb.tick();
   if (setup.last >= 0) tb.reg_write(tb::reg::kTimingBase + 4 * setup.last, set.value[setup.last]);
   tb.enable(false);
   return tb.wait_for([&] { return (tb.reg_read(tb::reg::kStatus) & tb::reg::kStatusRunning) != 0; }, 8000,
                      "STATUS.RUNNING after enable");
+}
+
+// Program a set that breaks a write relation and check that the enable is
+// refused: PSLVERR, CTRL unchanged, and no command and no STATUS.RUNNING for
+// 3,000 cycles, past the tracker clear. The harness flags an AXI ready.
+inline bool expect_enable_refused(tb::Tb& tb, const Setup& setup, const char* name) {
+  program_registers(tb, setup, name);
+  const uint32_t before = tb.reg_read(tb::reg::kCtrl);
+  bool slverr = false;
+  tb.apb.write(tb::reg::kCtrl, before | tb::reg::kCtrlEnable, &slverr);
+  const uint32_t after = tb.reg_read(tb::reg::kCtrl);
+  tb.check(slverr, "%s: the enable of a set that breaks a write relation got no PSLVERR", name);
+  tb.check(after == before, "%s: CTRL reads 0x%08x after the refused enable, expected 0x%08x", name, after, before);
+
+  // Reset a controller that took the enable at once, since the harness flags
+  // its AXI readies in every cycle
+  if (!slverr || after != before) {
+    tb.progress("%s: enable taken with the set above, CTRL 0x%08x", name, after);
+    timing_reset(tb);
+    return false;
+  }
+  uint64_t commands = 0;
+  for (int i = 0; i < 3000 && !tb.stop_requested(); ++i) {
+    tb.tick();
+    if (any_command(tb)) ++commands;
+  }
+  const bool running = (tb.reg_read(tb::reg::kStatus) & tb::reg::kStatusRunning) != 0;
+  tb.progress("%s: enable refused with PSLVERR, CTRL 0x%08x, %llu commands and STATUS.RUNNING %d in 3,000 cycles",
+              name, after, static_cast<unsigned long long>(commands), running);
+  tb.check(commands == 0 && !running, "%s: the controller ran after the refused enable (%llu commands, RUNNING %d)",
+           name, static_cast<unsigned long long>(commands), running);
+  return commands == 0 && !running;
 }
 
 }  // namespace tests
