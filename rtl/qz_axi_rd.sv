@@ -75,12 +75,16 @@ module qz_axi_rd
   localparam logic [2:0] BUS_SIZE_ENC = 3'(BUS_SIZE);
   localparam logic [LINE_OFFSET_W-1:0] LINE_MASK = '1;
 
+  // AR entry with the size and wrap terms of its burst
   typedef struct packed {
-    logic [AXI_ID_W-1:0]  id;
-    axi_addr_t            addr;
-    logic [AXI_LEN_W-1:0] len;
-    logic [2:0]           size;
-    logic [1:0]           burst;
+    logic [AXI_ID_W-1:0]      id;
+    axi_addr_t                addr;
+    logic [AXI_LEN_W-1:0]     len;
+    logic [2:0]               size;
+    logic                     fixed;
+    logic                     wrap_in_line;
+    logic [PAGE_W-1:0]        step_mask;
+    logic [LINE_OFFSET_W-1:0] line_wrap_mask;
   } ar_req_t;
 
   // Beats of one line segment of a burst
@@ -104,27 +108,25 @@ module qz_axi_rd
   ar_req_t                       ar_head;
   logic                          ar_pop;
 
+  logic      [              2:0] in_size;
+  logic      [       PAGE_W-1:0] in_container;
+  logic      [       PAGE_W-1:0] in_wrap_mask;
+  logic                          in_wrap_in_line;
+  logic      [       PAGE_W-1:0] in_step_mask;
+
   logic                          first_r;
   logic                          first_nxt;
   logic      [       PAGE_W-1:0] addr_r;
   logic      [       PAGE_W-1:0] addr_nxt;
-  logic      [      COUNT_W-1:0] done_r;
-  logic      [      COUNT_W-1:0] done_nxt;
+  logic      [    AXI_LEN_W-1:0] left_r;
+  logic      [    AXI_LEN_W-1:0] left_nxt;
 
-  logic      [              2:0] size;
-  logic      [ SIZE_BYTES_W-1:0] size_bytes;
-  logic      [       PAGE_W-1:0] size_mask;
   logic      [       PAGE_W-1:0] seg_addr;
-  logic      [      COUNT_W-1:0] beats_done;
-  logic      [      COUNT_W-1:0] remaining;
-  logic      [       PAGE_W-1:0] aligned;
-  logic      [ SIZE_BYTES_W-1:0] line_beats;
-  logic      [       PAGE_W-1:0] container;
-  logic      [       PAGE_W-1:0] wrap_mask;
-  logic                          wrap_in_line;
-  logic      [      COUNT_W-1:0] seg_beats;
+  logic      [    AXI_LEN_W-1:0] left;
+  logic      [LINE_OFFSET_W-1:0] line_left;
   logic                          seg_last;
-  logic      [       PAGE_W-1:0] seg_end;
+  logic      [LINE_OFFSET_W-1:0] seg_beats_m1;
+  logic      [       PAGE_W-1:0] next_line;
   logic      [       PAGE_W-1:0] next_addr;
   seg_meta_t                     seg_meta;
   logic                          split_go;
@@ -157,6 +159,21 @@ module qz_axi_rd
   // Gate readies with reset
   assign accept = i_accept && i_rst_n;
 
+  // Form the size and wrap terms of a burst as it enters the AR queue
+  assign in_size = (i_axi_arsize > BUS_SIZE_ENC) ? BUS_SIZE_ENC : i_axi_arsize;
+  assign in_container = PAGE_W'(COUNT_W'(i_axi_arlen) + 1'b1) << in_size;
+  assign in_wrap_mask = in_container - 1'b1;
+  assign in_wrap_in_line = (i_axi_arburst == AXI_BURST_WRAP) && (in_container <= PAGE_W'(LINE_BYTES));
+
+  // Bits of the address that step to the next line
+  always_comb begin
+    case (i_axi_arburst)
+      AXI_BURST_FIXED: in_step_mask = '0;
+      AXI_BURST_WRAP:  in_step_mask = in_wrap_mask;
+      default:         in_step_mask = '1;
+    endcase
+  end
+
   // AR queue
   assign o_axi_arready = accept && !ar_full;
   assign ar_push = i_axi_arvalid && o_axi_arready;
@@ -164,13 +181,17 @@ module qz_axi_rd
           id: i_axi_arid,
           addr: i_axi_araddr,
           len: i_axi_arlen,
-          size: i_axi_arsize,
-          burst: i_axi_arburst
+          size: in_size,
+          fixed: (i_axi_arburst == AXI_BURST_FIXED),
+          wrap_in_line: in_wrap_in_line,
+          step_mask: in_step_mask,
+          line_wrap_mask: in_wrap_in_line ? in_wrap_mask[LINE_OFFSET_W-1:0] : LINE_MASK
       };
 
   qz_fe_fifo #(
       .WIDTH($bits(ar_req_t)),
-      .DEPTH(2)
+      .DEPTH(2),
+      .HEAD_REG(1'b1)
   ) u_ar_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -182,47 +203,34 @@ module qz_axi_rd
       .o_data (ar_head)
   );
 
-  // Segment address within the 4 KiB page
-  assign size = (ar_head.size > BUS_SIZE_ENC) ? BUS_SIZE_ENC : ar_head.size;
-  assign size_bytes = SIZE_BYTES_W'(1) << size;
-  assign size_mask = PAGE_W'(size_bytes) - 1'b1;
+  // Segment of the head burst within its line
   assign seg_addr = first_r ? ar_head.addr[PAGE_W-1:0] : addr_r;
-  assign beats_done = first_r ? '0 : done_r;
-  assign remaining = COUNT_W'(ar_head.len) + 1'b1 - beats_done;
-  assign aligned = seg_addr & ~size_mask;
-  assign container = PAGE_W'(COUNT_W'(ar_head.len) + 1'b1) << size;
-  assign wrap_mask = container - 1'b1;
-  assign wrap_in_line = (ar_head.burst == AXI_BURST_WRAP) && (container <= PAGE_W'(LINE_BYTES));
-
-  // Count the beats that stay in this line
-  assign line_beats = SIZE_BYTES_W'((LINE_MASK - aligned[LINE_OFFSET_W-1:0]) >> size) + 1'b1;
+  assign left = first_r ? ar_head.len : left_r;
+  assign line_left = ~seg_addr[LINE_OFFSET_W-1:0] >> ar_head.size;
 
   always_comb begin
-    if (ar_head.burst == AXI_BURST_FIXED) begin
-      seg_beats = COUNT_W'(1);
-    end else if (wrap_in_line || (COUNT_W'(line_beats) >= remaining)) begin
-      seg_beats = remaining;
+    if (ar_head.fixed) begin
+      seg_last = (left == '0);
+      seg_beats_m1 = '0;
+    end else if (ar_head.wrap_in_line || (AXI_LEN_W'(line_left) >= left)) begin
+      seg_last = 1'b1;
+      seg_beats_m1 = LINE_OFFSET_W'(left);
     end else begin
-      seg_beats = COUNT_W'(line_beats);
+      seg_last = 1'b0;
+      seg_beats_m1 = line_left;
     end
   end
 
-  assign seg_last = (seg_beats == remaining);
-  assign seg_end  = aligned + (PAGE_W'(seg_beats) << size);
-
-  always_comb begin
-    case (ar_head.burst)
-      AXI_BURST_FIXED: next_addr = seg_addr;
-      AXI_BURST_WRAP:  next_addr = (seg_addr & ~wrap_mask) | (seg_end & wrap_mask);
-      default:         next_addr = seg_end;
-    endcase
-  end
+  // Step to the next line. A segment that is not the last ends at a line
+  // boundary, so the next address does not wait for the segment length.
+  assign next_line = {seg_addr[PAGE_W-1:LINE_OFFSET_W] + 1'b1, LINE_OFFSET_W'(0)};
+  assign next_addr = (seg_addr & ~ar_head.step_mask) | (next_line & ar_head.step_mask);
 
   assign seg_meta = '{
           offset: seg_addr[LINE_OFFSET_W-1:0],
-          size: size,
-          wrap_mask: wrap_in_line ? wrap_mask[LINE_OFFSET_W-1:0] : LINE_MASK,
-          beats_m1: LINE_OFFSET_W'(seg_beats - 1'b1),
+          size: ar_head.size,
+          wrap_mask: ar_head.line_wrap_mask,
+          beats_m1: seg_beats_m1,
           last: seg_last
       };
 
@@ -233,11 +241,11 @@ module qz_axi_rd
   always_comb begin
     first_nxt = first_r;
     addr_nxt  = addr_r;
-    done_nxt  = done_r;
+    left_nxt  = left_r;
     if (split_go) begin
       first_nxt = seg_last;
       addr_nxt  = next_addr;
-      done_nxt  = beats_done + seg_beats;
+      left_nxt  = left - AXI_LEN_W'(ar_head.fixed ? '0 : line_left) - 1'b1;
     end
   end
 
@@ -251,7 +259,7 @@ module qz_axi_rd
 
   always_ff @(posedge i_clk) begin
     addr_r <= addr_nxt;
-    done_r <= done_nxt;
+    left_r <= left_nxt;
   end
 
   // Line request stage
@@ -413,15 +421,21 @@ module qz_axi_rd
   ))
   else $error("AR taken while acceptance is off");
 
-  a_segment_nonempty :
+  a_segment_in_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      split_go |-> seg_beats != '0 && seg_beats <= remaining)
-  else $error("empty or oversized line segment");
+      split_go |-> AXI_LEN_W'(seg_beats_m1) <= left && (!seg_last || AXI_LEN_W'(seg_beats_m1) == left))
+  else $error("line segment longer than the rest of its burst");
 
   a_segment_in_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      split_go |-> seg_beats <= COUNT_W'(LINE_BYTES))
-  else $error("segment longer than a line");
+      split_go && !ar_head.wrap_in_line |->
+      (int'(seg_addr[LINE_OFFSET_W-1:0]) >> ar_head.size) + int'(seg_beats_m1) < (LINE_BYTES >> ar_head.size))
+  else $error("line segment crosses its line");
+
+  a_wrap_in_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      split_go && ar_head.wrap_in_line |-> (int'(left) + 1) << ar_head.size <= LINE_BYTES)
+  else $error("wrapping burst longer than a line");
 
   for (genvar s = 0; s < NUM_SUBCH; s++) begin : g_rd_assert
     a_rd_stable :
