@@ -111,6 +111,9 @@ foreach cell $cells {
   set area [expr {$area + [get_property $cell area]}]
 }
 set slack [worst_slack -max]
+puts "== worst path"
+report_checks -path_count 1 -digits 1
+puts "== end of worst path"
 puts "== failing paths"
 report_checks -path_count $path_count -slack_max 0 -digits 1
 puts "== end of failing paths"
