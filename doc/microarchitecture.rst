@@ -80,6 +80,19 @@ For each subchannel ``s`` the front end drives three channels.
        ready. At most one line per cycle. The reorder RAM write port is
        dedicated to this channel.
 
+``qz_axi_rd`` takes an AR burst into a two-entry queue and splits the burst
+at its head into line segments, one segment per cycle. Each segment passes a
+request register, which looks up the address map, takes a tag and offers the
+line read. The burst's size (limited to the bus width), its wrap mask and
+whether it wraps within one line are formed as the burst enters the queue.
+The head entry is held in a register of its own. A push into an empty queue
+loads it directly and a pop loads it from the entry behind, so a burst is
+split in the cycle after its AR handshake, and the splitter starts from
+registers. The splitter keeps the page offset of the next segment and the
+number of beats left, less one. A segment that is not the last of its burst
+ends at a line boundary, so the next address is the next line (within the
+wrap mask of a wrapping burst) and does not wait for the segment's length.
+
 Read queue and write queue
 --------------------------
 
