@@ -88,31 +88,29 @@ module qz_fe_fifo #(
     localparam logic [BACK_PTR_W-1:0] BACK_LAST_PTR = BACK_PTR_W'(BACK - 1);
 
     logic [     WIDTH-1:0] head_r;
-    logic [     WIDTH-1:0] back_r         [BACK];
+    logic [     WIDTH-1:0] back_r        [BACK];
     logic [BACK_PTR_W-1:0] back_wr_ptr_r;
     logic [BACK_PTR_W-1:0] back_rd_ptr_r;
-    logic                  head_from_push;
-    logic                  head_from_back;
     logic                  back_push;
+    logic                  back_pop;
 
-    // Keep the oldest entry in its own register, so that the reader starts
-    // from a flop and not from a read mux. A push into an empty queue, or into
-    // a queue whose only entry leaves, goes straight to the head.
-    assign head_from_push = i_push && ((count_r == '0) || ((count_r == CNT_W'(1)) && i_pop));
-    assign head_from_back = i_pop && (count_r > CNT_W'(1));
-    assign back_push = i_push && !head_from_push;
+    // Keep the oldest entry in a register of its own, so the reader starts
+    // from a flop. The head loads on every pop and while the queue is empty,
+    // so the pop reaches only the load enable. A load that leaves the queue
+    // empty is never read.
+    assign back_push = i_push && (count_r != '0) && !((count_r == CNT_W'(1)) && i_pop);
+    assign back_pop  = i_pop && (count_r > CNT_W'(1));
 
     always_ff @(posedge i_clk) begin
-      if (head_from_push) begin
-        head_r <= i_data;
-      end else if (head_from_back) begin
-        head_r <= back_r[back_rd_ptr_r];
+      if (i_pop || (count_r == '0)) begin
+        head_r <= (count_r > CNT_W'(1)) ? back_r[back_rd_ptr_r] : i_data;
       end
     end
 
-    // Store the entries behind the head
+    // Store every push behind the head, and move the pointer only when the
+    // entry stays there
     always_ff @(posedge i_clk) begin
-      if (back_push) begin
+      if (i_push) begin
         back_r[back_wr_ptr_r] <= i_data;
       end
     end
@@ -125,7 +123,7 @@ module qz_fe_fifo #(
         if (back_push) begin
           back_wr_ptr_r <= (back_wr_ptr_r == BACK_LAST_PTR) ? '0 : back_wr_ptr_r + 1'b1;
         end
-        if (head_from_back) begin
+        if (back_pop) begin
           back_rd_ptr_r <= (back_rd_ptr_r == BACK_LAST_PTR) ? '0 : back_rd_ptr_r + 1'b1;
         end
       end
@@ -150,6 +148,37 @@ module qz_fe_fifo #(
   a_count_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) {1'b0, count_r} <= {1'b0, DEPTH_CNT})
   else $error("FIFO count out of range");
+
+  // Check the head register against a plain queue of the same pushes and pops
+  if (HEAD_REG) begin : g_head_check
+    logic [WIDTH-1:0] model_r        [DEPTH];
+    logic [PTR_W-1:0] model_wr_ptr_r;
+    logic [PTR_W-1:0] model_rd_ptr_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_push) begin
+        model_r[model_wr_ptr_r] <= i_data;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        model_wr_ptr_r <= '0;
+        model_rd_ptr_r <= '0;
+      end else begin
+        if (i_push) begin
+          model_wr_ptr_r <= (model_wr_ptr_r == LAST_PTR) ? '0 : model_wr_ptr_r + 1'b1;
+        end
+        if (i_pop) begin
+          model_rd_ptr_r <= (model_rd_ptr_r == LAST_PTR) ? '0 : model_rd_ptr_r + 1'b1;
+        end
+      end
+    end
+
+    a_head_oldest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> o_data == model_r[model_rd_ptr_r])
+    else $error("FIFO head differs from the oldest entry");
+  end
 `endif
 
 endmodule
