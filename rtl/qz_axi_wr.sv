@@ -271,7 +271,8 @@ module qz_axi_wr
 
   qz_fe_fifo #(
       .WIDTH($bits(wr_token_t)),
-      .DEPTH(2)
+      .DEPTH(2),
+      .HEAD_REG(1'b1)
   ) u_line_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
