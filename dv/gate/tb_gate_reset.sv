@@ -25,229 +25,87 @@ module tb_gate_reset;
   localparam logic [APB_DATA_W-1:0] CTRL_ENABLE = 32'h1;
   localparam logic [APB_DATA_W-1:0] STATUS_RUNNING = 32'h1;
 
-  logic                                  clk;
-  logic                                  rst_n;
-  logic                                  axi_awvalid;
-  logic                                  axi_awready;
-  logic [  AXI_ID_W-1:0]                 axi_awid;
-  logic [AXI_ADDR_W-1:0]                 axi_awaddr;
-  logic [ AXI_LEN_W-1:0]                 axi_awlen;
-  logic [           2:0]                 axi_awsize;
-  logic [           1:0]                 axi_awburst;
-  logic                                  axi_awlock;
-  logic [           3:0]                 axi_awcache;
-  logic [           2:0]                 axi_awprot;
-  logic [           3:0]                 axi_awqos;
-  logic [           0:0]                 axi_awuser;
-  logic                                  axi_wvalid;
-  logic                                  axi_wready;
-  logic [AXI_DATA_W-1:0]                 axi_wdata;
-  logic [    STRB_W-1:0]                 axi_wstrb;
-  logic                                  axi_wlast;
-  logic                                  axi_bvalid;
-  logic                                  axi_bready;
-  logic [  AXI_ID_W-1:0]                 axi_bid;
-  logic [           1:0]                 axi_bresp;
-  logic                                  axi_arvalid;
-  logic                                  axi_arready;
-  logic [  AXI_ID_W-1:0]                 axi_arid;
-  logic [AXI_ADDR_W-1:0]                 axi_araddr;
-  logic [ AXI_LEN_W-1:0]                 axi_arlen;
-  logic [           2:0]                 axi_arsize;
-  logic [           1:0]                 axi_arburst;
-  logic                                  axi_arlock;
-  logic [           3:0]                 axi_arcache;
-  logic [           2:0]                 axi_arprot;
-  logic [           3:0]                 axi_arqos;
-  logic                                  axi_rvalid;
-  logic                                  axi_rready;
-  logic [  AXI_ID_W-1:0]                 axi_rid;
-  logic [AXI_DATA_W-1:0]                 axi_rdata;
-  logic [           1:0]                 axi_rresp;
-  logic                                  axi_rlast;
-  logic [           0:0]                 axi_ruser;
-  logic                                  apb_psel;
-  logic                                  apb_penable;
-  logic                                  apb_pwrite;
-  logic [APB_ADDR_W-1:0]                 apb_paddr;
-  logic [APB_DATA_W-1:0]                 apb_pwdata;
-  logic                                  apb_pready;
-  logic [APB_DATA_W-1:0]                 apb_prdata;
-  logic                                  apb_pslverr;
-  logic                                  irq;
-  logic                                  adr_req;
-  logic                                  adr_done;
-  logic                                  phy_init_done;
-  logic [ NUM_SUBCH-1:0]                 phy_row_valid;
-  logic [ NUM_SUBCH-1:0][           3:0] phy_row_cmd;
-  logic [ NUM_SUBCH-1:0][    RANK_W-1:0] phy_row_rank;
-  logic [ NUM_SUBCH-1:0][      BG_W-1:0] phy_row_bg;
-  logic [ NUM_SUBCH-1:0][    BANK_W-1:0] phy_row_bank;
-  logic [ NUM_SUBCH-1:0][     ROW_W-1:0] phy_row_row;
-  logic [ NUM_SUBCH-1:0]                 phy_col_valid;
-  logic [ NUM_SUBCH-1:0]                 phy_col_wr;
-  logic [ NUM_SUBCH-1:0]                 phy_col_ap;
-  logic [ NUM_SUBCH-1:0][    RANK_W-1:0] phy_col_rank;
-  logic [ NUM_SUBCH-1:0][      BG_W-1:0] phy_col_bg;
-  logic [ NUM_SUBCH-1:0][    BANK_W-1:0] phy_col_bank;
-  logic [ NUM_SUBCH-1:0][     COL_W-1:0] phy_col_col;
-  logic [ NUM_SUBCH-1:0]                 phy_wrdata_valid;
-  logic [ NUM_SUBCH-1:0][PHY_DATA_W-1:0] phy_wrdata;
-  logic [ NUM_SUBCH-1:0]                 phy_rddata_valid;
-  logic [ NUM_SUBCH-1:0][PHY_DATA_W-1:0] phy_rddata;
+  logic                                  i_clk;
+  logic                                  i_rst_n;
+  logic                                  i_axi_awvalid;
+  logic                                  o_axi_awready;
+  logic [  AXI_ID_W-1:0]                 i_axi_awid;
+  logic [AXI_ADDR_W-1:0]                 i_axi_awaddr;
+  logic [ AXI_LEN_W-1:0]                 i_axi_awlen;
+  logic [           2:0]                 i_axi_awsize;
+  logic [           1:0]                 i_axi_awburst;
+  logic                                  i_axi_awlock;
+  logic [           3:0]                 i_axi_awcache;
+  logic [           2:0]                 i_axi_awprot;
+  logic [           3:0]                 i_axi_awqos;
+  logic [           0:0]                 i_axi_awuser;
+  logic                                  i_axi_wvalid;
+  logic                                  o_axi_wready;
+  logic [AXI_DATA_W-1:0]                 i_axi_wdata;
+  logic [    STRB_W-1:0]                 i_axi_wstrb;
+  logic                                  i_axi_wlast;
+  logic                                  o_axi_bvalid;
+  logic                                  i_axi_bready;
+  logic [  AXI_ID_W-1:0]                 o_axi_bid;
+  logic [           1:0]                 o_axi_bresp;
+  logic                                  i_axi_arvalid;
+  logic                                  o_axi_arready;
+  logic [  AXI_ID_W-1:0]                 i_axi_arid;
+  logic [AXI_ADDR_W-1:0]                 i_axi_araddr;
+  logic [ AXI_LEN_W-1:0]                 i_axi_arlen;
+  logic [           2:0]                 i_axi_arsize;
+  logic [           1:0]                 i_axi_arburst;
+  logic                                  i_axi_arlock;
+  logic [           3:0]                 i_axi_arcache;
+  logic [           2:0]                 i_axi_arprot;
+  logic [           3:0]                 i_axi_arqos;
+  logic                                  o_axi_rvalid;
+  logic                                  i_axi_rready;
+  logic [  AXI_ID_W-1:0]                 o_axi_rid;
+  logic [AXI_DATA_W-1:0]                 o_axi_rdata;
+  logic [           1:0]                 o_axi_rresp;
+  logic                                  o_axi_rlast;
+  logic [           0:0]                 o_axi_ruser;
+  logic                                  i_apb_psel;
+  logic                                  i_apb_penable;
+  logic                                  i_apb_pwrite;
+  logic [APB_ADDR_W-1:0]                 i_apb_paddr;
+  logic [APB_DATA_W-1:0]                 i_apb_pwdata;
+  logic                                  o_apb_pready;
+  logic [APB_DATA_W-1:0]                 o_apb_prdata;
+  logic                                  o_apb_pslverr;
+  logic                                  o_irq;
+  logic                                  i_adr_req;
+  logic                                  o_adr_done;
+  logic                                  i_phy_init_done;
+  logic [ NUM_SUBCH-1:0]                 o_phy_row_valid;
+  logic [ NUM_SUBCH-1:0][           3:0] o_phy_row_cmd;
+  logic [ NUM_SUBCH-1:0][    RANK_W-1:0] o_phy_row_rank;
+  logic [ NUM_SUBCH-1:0][      BG_W-1:0] o_phy_row_bg;
+  logic [ NUM_SUBCH-1:0][    BANK_W-1:0] o_phy_row_bank;
+  logic [ NUM_SUBCH-1:0][     ROW_W-1:0] o_phy_row_row;
+  logic [ NUM_SUBCH-1:0]                 o_phy_col_valid;
+  logic [ NUM_SUBCH-1:0]                 o_phy_col_wr;
+  logic [ NUM_SUBCH-1:0]                 o_phy_col_ap;
+  logic [ NUM_SUBCH-1:0][    RANK_W-1:0] o_phy_col_rank;
+  logic [ NUM_SUBCH-1:0][      BG_W-1:0] o_phy_col_bg;
+  logic [ NUM_SUBCH-1:0][    BANK_W-1:0] o_phy_col_bank;
+  logic [ NUM_SUBCH-1:0][     COL_W-1:0] o_phy_col_col;
+  logic [ NUM_SUBCH-1:0]                 o_phy_wrdata_valid;
+  logic [ NUM_SUBCH-1:0][PHY_DATA_W-1:0] o_phy_wrdata;
+  logic [ NUM_SUBCH-1:0]                 i_phy_rddata_valid;
+  logic [ NUM_SUBCH-1:0][PHY_DATA_W-1:0] i_phy_rddata;
 
   // Controller, netlist or RTL
   if (GATE) begin : g_gate
-    qz_dmc u_dmc (
-        .i_clk             (clk),
-        .i_rst_n           (rst_n),
-        .i_axi_awvalid     (axi_awvalid),
-        .o_axi_awready     (axi_awready),
-        .i_axi_awid        (axi_awid),
-        .i_axi_awaddr      (axi_awaddr),
-        .i_axi_awlen       (axi_awlen),
-        .i_axi_awsize      (axi_awsize),
-        .i_axi_awburst     (axi_awburst),
-        .i_axi_awlock      (axi_awlock),
-        .i_axi_awcache     (axi_awcache),
-        .i_axi_awprot      (axi_awprot),
-        .i_axi_awqos       (axi_awqos),
-        .i_axi_awuser      (axi_awuser),
-        .i_axi_wvalid      (axi_wvalid),
-        .o_axi_wready      (axi_wready),
-        .i_axi_wdata       (axi_wdata),
-        .i_axi_wstrb       (axi_wstrb),
-        .i_axi_wlast       (axi_wlast),
-        .o_axi_bvalid      (axi_bvalid),
-        .i_axi_bready      (axi_bready),
-        .o_axi_bid         (axi_bid),
-        .o_axi_bresp       (axi_bresp),
-        .i_axi_arvalid     (axi_arvalid),
-        .o_axi_arready     (axi_arready),
-        .i_axi_arid        (axi_arid),
-        .i_axi_araddr      (axi_araddr),
-        .i_axi_arlen       (axi_arlen),
-        .i_axi_arsize      (axi_arsize),
-        .i_axi_arburst     (axi_arburst),
-        .i_axi_arlock      (axi_arlock),
-        .i_axi_arcache     (axi_arcache),
-        .i_axi_arprot      (axi_arprot),
-        .i_axi_arqos       (axi_arqos),
-        .o_axi_rvalid      (axi_rvalid),
-        .i_axi_rready      (axi_rready),
-        .o_axi_rid         (axi_rid),
-        .o_axi_rdata       (axi_rdata),
-        .o_axi_rresp       (axi_rresp),
-        .o_axi_rlast       (axi_rlast),
-        .o_axi_ruser       (axi_ruser),
-        .i_apb_psel        (apb_psel),
-        .i_apb_penable     (apb_penable),
-        .i_apb_pwrite      (apb_pwrite),
-        .i_apb_paddr       (apb_paddr),
-        .i_apb_pwdata      (apb_pwdata),
-        .o_apb_pready      (apb_pready),
-        .o_apb_prdata      (apb_prdata),
-        .o_apb_pslverr     (apb_pslverr),
-        .o_irq             (irq),
-        .i_adr_req         (adr_req),
-        .o_adr_done        (adr_done),
-        .i_phy_init_done   (phy_init_done),
-        .o_phy_row_valid   (phy_row_valid),
-        .o_phy_row_cmd     (phy_row_cmd),
-        .o_phy_row_rank    (phy_row_rank),
-        .o_phy_row_bg      (phy_row_bg),
-        .o_phy_row_bank    (phy_row_bank),
-        .o_phy_row_row     (phy_row_row),
-        .o_phy_col_valid   (phy_col_valid),
-        .o_phy_col_wr      (phy_col_wr),
-        .o_phy_col_ap      (phy_col_ap),
-        .o_phy_col_rank    (phy_col_rank),
-        .o_phy_col_bg      (phy_col_bg),
-        .o_phy_col_bank    (phy_col_bank),
-        .o_phy_col_col     (phy_col_col),
-        .o_phy_wrdata_valid(phy_wrdata_valid),
-        .o_phy_wrdata      (phy_wrdata),
-        .i_phy_rddata_valid(phy_rddata_valid),
-        .i_phy_rddata      (phy_rddata)
-    );
+    qz_dmc u_dmc (.*);
   end else begin : g_rtl
     qz_dmc #(
         .NUM_SUBCH (NUM_SUBCH),
         .NUM_RANKS (NUM_RANKS),
         .AXI_DATA_W(AXI_DATA_W),
         .AXI_ID_W  (AXI_ID_W)
-    ) u_dmc (
-        .i_clk             (clk),
-        .i_rst_n           (rst_n),
-        .i_axi_awvalid     (axi_awvalid),
-        .o_axi_awready     (axi_awready),
-        .i_axi_awid        (axi_awid),
-        .i_axi_awaddr      (axi_awaddr),
-        .i_axi_awlen       (axi_awlen),
-        .i_axi_awsize      (axi_awsize),
-        .i_axi_awburst     (axi_awburst),
-        .i_axi_awlock      (axi_awlock),
-        .i_axi_awcache     (axi_awcache),
-        .i_axi_awprot      (axi_awprot),
-        .i_axi_awqos       (axi_awqos),
-        .i_axi_awuser      (axi_awuser),
-        .i_axi_wvalid      (axi_wvalid),
-        .o_axi_wready      (axi_wready),
-        .i_axi_wdata       (axi_wdata),
-        .i_axi_wstrb       (axi_wstrb),
-        .i_axi_wlast       (axi_wlast),
-        .o_axi_bvalid      (axi_bvalid),
-        .i_axi_bready      (axi_bready),
-        .o_axi_bid         (axi_bid),
-        .o_axi_bresp       (axi_bresp),
-        .i_axi_arvalid     (axi_arvalid),
-        .o_axi_arready     (axi_arready),
-        .i_axi_arid        (axi_arid),
-        .i_axi_araddr      (axi_araddr),
-        .i_axi_arlen       (axi_arlen),
-        .i_axi_arsize      (axi_arsize),
-        .i_axi_arburst     (axi_arburst),
-        .i_axi_arlock      (axi_arlock),
-        .i_axi_arcache     (axi_arcache),
-        .i_axi_arprot      (axi_arprot),
-        .i_axi_arqos       (axi_arqos),
-        .o_axi_rvalid      (axi_rvalid),
-        .i_axi_rready      (axi_rready),
-        .o_axi_rid         (axi_rid),
-        .o_axi_rdata       (axi_rdata),
-        .o_axi_rresp       (axi_rresp),
-        .o_axi_rlast       (axi_rlast),
-        .o_axi_ruser       (axi_ruser),
-        .i_apb_psel        (apb_psel),
-        .i_apb_penable     (apb_penable),
-        .i_apb_pwrite      (apb_pwrite),
-        .i_apb_paddr       (apb_paddr),
-        .i_apb_pwdata      (apb_pwdata),
-        .o_apb_pready      (apb_pready),
-        .o_apb_prdata      (apb_prdata),
-        .o_apb_pslverr     (apb_pslverr),
-        .o_irq             (irq),
-        .i_adr_req         (adr_req),
-        .o_adr_done        (adr_done),
-        .i_phy_init_done   (phy_init_done),
-        .o_phy_row_valid   (phy_row_valid),
-        .o_phy_row_cmd     (phy_row_cmd),
-        .o_phy_row_rank    (phy_row_rank),
-        .o_phy_row_bg      (phy_row_bg),
-        .o_phy_row_bank    (phy_row_bank),
-        .o_phy_row_row     (phy_row_row),
-        .o_phy_col_valid   (phy_col_valid),
-        .o_phy_col_wr      (phy_col_wr),
-        .o_phy_col_ap      (phy_col_ap),
-        .o_phy_col_rank    (phy_col_rank),
-        .o_phy_col_bg      (phy_col_bg),
-        .o_phy_col_bank    (phy_col_bank),
-        .o_phy_col_col     (phy_col_col),
-        .o_phy_wrdata_valid(phy_wrdata_valid),
-        .o_phy_wrdata      (phy_wrdata),
-        .i_phy_rddata_valid(phy_rddata_valid),
-        .i_phy_rddata      (phy_rddata)
-    );
+    ) u_dmc (.*);
   end
 
   // Control outputs, one bit each
@@ -257,18 +115,18 @@ module tb_gate_reset;
   string control_names[NUM_CONTROLS];
 
   assign controls = {
-    axi_awready,
-    axi_wready,
-    axi_bvalid,
-    axi_arready,
-    axi_rvalid,
-    apb_pready,
-    irq,
-    adr_done,
-    apb_pslverr,
-    phy_row_valid,
-    phy_col_valid,
-    phy_wrdata_valid
+    o_axi_awready,
+    o_axi_wready,
+    o_axi_bvalid,
+    o_axi_arready,
+    o_axi_rvalid,
+    o_apb_pready,
+    o_irq,
+    o_adr_done,
+    o_apb_pslverr,
+    o_phy_row_valid,
+    o_phy_col_valid,
+    o_phy_wrdata_valid
   };
 
   initial begin
@@ -290,8 +148,8 @@ module tb_gate_reset;
 
   // Clock
   initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
+    i_clk = 1'b0;
+    forever #5 i_clk = ~i_clk;
   end
 
   int cycle = 0;
@@ -301,7 +159,7 @@ module tb_gate_reset;
   int high_cycles[NUM_CONTROLS];
   bit checking = 1'b0;
 
-  always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge i_clk) cycle <= cycle + 1;
 
   // Inputs change on the falling edge only, and the outputs are read there
   // before the change. The cell models have no delays, so a value read at the
@@ -325,70 +183,70 @@ module tb_gate_reset;
   endtask
 
   task automatic next_cycle();
-    @(negedge clk);
+    @(negedge i_clk);
     check_controls();
   endtask
 
   task automatic idle_inputs();
-    axi_awvalid = 1'b0;
-    axi_awid = '0;
-    axi_awaddr = '0;
-    axi_awlen = '0;
-    axi_awsize = '0;
-    axi_awburst = '0;
-    axi_awlock = 1'b0;
-    axi_awcache = '0;
-    axi_awprot = '0;
-    axi_awqos = '0;
-    axi_awuser = '0;
-    axi_wvalid = 1'b0;
-    axi_wdata = '0;
-    axi_wstrb = '0;
-    axi_wlast = 1'b0;
-    axi_bready = 1'b1;
-    axi_arvalid = 1'b0;
-    axi_arid = '0;
-    axi_araddr = '0;
-    axi_arlen = '0;
-    axi_arsize = '0;
-    axi_arburst = '0;
-    axi_arlock = 1'b0;
-    axi_arcache = '0;
-    axi_arprot = '0;
-    axi_arqos = '0;
-    axi_rready = 1'b1;
-    apb_psel = 1'b0;
-    apb_penable = 1'b0;
-    apb_pwrite = 1'b0;
-    apb_paddr = '0;
-    apb_pwdata = '0;
-    adr_req = 1'b0;
-    phy_init_done = 1'b1;
-    phy_rddata_valid = '0;
-    phy_rddata = '0;
+    i_axi_awvalid = 1'b0;
+    i_axi_awid = '0;
+    i_axi_awaddr = '0;
+    i_axi_awlen = '0;
+    i_axi_awsize = '0;
+    i_axi_awburst = '0;
+    i_axi_awlock = 1'b0;
+    i_axi_awcache = '0;
+    i_axi_awprot = '0;
+    i_axi_awqos = '0;
+    i_axi_awuser = '0;
+    i_axi_wvalid = 1'b0;
+    i_axi_wdata = '0;
+    i_axi_wstrb = '0;
+    i_axi_wlast = 1'b0;
+    i_axi_bready = 1'b1;
+    i_axi_arvalid = 1'b0;
+    i_axi_arid = '0;
+    i_axi_araddr = '0;
+    i_axi_arlen = '0;
+    i_axi_arsize = '0;
+    i_axi_arburst = '0;
+    i_axi_arlock = 1'b0;
+    i_axi_arcache = '0;
+    i_axi_arprot = '0;
+    i_axi_arqos = '0;
+    i_axi_rready = 1'b1;
+    i_apb_psel = 1'b0;
+    i_apb_penable = 1'b0;
+    i_apb_pwrite = 1'b0;
+    i_apb_paddr = '0;
+    i_apb_pwdata = '0;
+    i_adr_req = 1'b0;
+    i_phy_init_done = 1'b1;
+    i_phy_rddata_valid = '0;
+    i_phy_rddata = '0;
   endtask
 
   // One APB transfer, setup then access until PREADY
   task automatic apb_access(input logic write, input logic [APB_ADDR_W-1:0] addr,
                             input logic [APB_DATA_W-1:0] data,
                             output logic [APB_DATA_W-1:0] read_data);
-    apb_psel = 1'b1;
-    apb_penable = 1'b0;
-    apb_pwrite = write;
-    apb_paddr = addr;
-    apb_pwdata = data;
+    i_apb_psel = 1'b1;
+    i_apb_penable = 1'b0;
+    i_apb_pwrite = write;
+    i_apb_paddr = addr;
+    i_apb_pwdata = data;
     next_cycle();
-    apb_penable = 1'b1;
+    i_apb_penable = 1'b1;
     read_data   = 'x;
     for (int wait_cycles = 0; wait_cycles < 16; wait_cycles++) begin
       next_cycle();
-      if (apb_pready === 1'b1) begin
-        read_data = apb_prdata;
+      if (o_apb_pready === 1'b1) begin
+        read_data = o_apb_prdata;
         break;
       end
     end
-    apb_psel = 1'b0;
-    apb_penable = 1'b0;
+    i_apb_psel = 1'b0;
+    i_apb_penable = 1'b0;
   endtask
 
   // Reset from an unknown state, idle, enable, run
@@ -400,14 +258,14 @@ module tb_gate_reset;
     // Hold the design's assertions off until reset ends, because the first
     // edges of a reset from X see unknown RAM enables and addresses.
     $assertoff(0, tb_gate_reset);
-    rst_n = 1'b0;
+    i_rst_n = 1'b0;
     idle_inputs();
     $display("gate-reset: %s, reset held for %0d cycles", GATE ? "netlist" : "RTL", RESET_CYCLES);
-    repeat (RESET_CYCLES) @(negedge clk);
+    repeat (RESET_CYCLES) @(negedge i_clk);
 
     checking = 1'b1;
     check_controls();
-    rst_n = 1'b1;
+    i_rst_n = 1'b1;
     $asserton(0, tb_gate_reset);
     $display("gate-reset: reset released at cycle %0d", cycle);
     repeat (IDLE_CYCLES) next_cycle();
