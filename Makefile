@@ -20,7 +20,7 @@ TB_JOBS ?= 4
 include dv/tb/tb.mk
 include dv/model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test mutants model random-long clean adr-during-sweep perf-rh \
+.PHONY: all lint lint-verilator lint-slang lint-format elab test mutants model random-long clean adr-during-sweep perf-rh tb-long \
         formal formal-long \
         test-hmatrix test-ecc test-phy-if test-recovery test-wq test-scrub test-sched test-rh test-top test-top-verilator tb-build-sim
 
@@ -208,13 +208,15 @@ mutants:
 
 # Long seeds of the full-feature random test on both builds, outside CI
 RANDOM_LONG_SEEDS ?= 53
-random-long: tb-build
-	@mkdir -p $(TB_BUILD)/logs; passed=0; failed=0; \
+random-long:
+	@$(MAKE) --no-print-directory LONG_BUILD=large tb-long
+	@$(MAKE) --no-print-directory LONG_BUILD=small tb-long
+	@mkdir -p $(LONG_TB_BUILD)/logs; passed=0; failed=0; \
 	for build in large small; do \
 	  for seed in $(RANDOM_LONG_SEEDS); do \
-	    log=$(TB_BUILD)/logs/random_all_long.$$build.$$seed.log; \
+	    log=$(LONG_TB_BUILD)/logs/random_all_long.$$build.$$seed.log; \
 	    echo "random-long: $$build build, seed $$seed"; \
-	    if $(TB_BUILD)/$$build/tb --test random_all_long --seed $$seed >$$log 2>&1; then \
+	    if $(LONG_TB_BUILD)/$$build/tb --test random_all_long --seed $$seed >$$log 2>&1; then \
 	      passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	    grep -E '^(PASS|FAIL)' $$log || echo "FAIL random_all_long seed=$$seed: no result line, see $$log"; \
 	  done; \
@@ -225,19 +227,32 @@ random-long: tb-build
 model:
 	MODEL_BUILD_DIR=$(abspath $(BUILD))/model dv/protocol/run_models.sh
 
-# Long runs, outside CI, on the Verilator harness (LONG_BUILD is large or
-# small). Each takes longer than the watchdog and cycle limits of a CI test
-# allow.
+# Long runs, outside CI (LONG_BUILD is large or small). Each takes longer
+# than the watchdog and cycle limits of a CI test allow.
 LONG_BUILD ?= large
-LONG_TB := $(BUILD)/tb/$(LONG_BUILD)/tb
+LONG_TB_BUILD ?= $(BUILD)/tb-long
+LONG_TB := $(LONG_TB_BUILD)/$(LONG_BUILD)/tb
+LONG_LOGS := $(LONG_TB_BUILD)/logs
 
-adr-during-sweep:
-	@$(MAKE) --no-print-directory TB_BUILD=$(BUILD)/tb VERILATE=verilator $(LONG_TB)
-	$(LONG_TB) --test adr_during_sweep --seed 84 --hang-cycles 4000000 --max-cycles 8000000
+# Harness of the long runs
+# It is the Verilator harness with its assertions and checkers but without
+# coverage, so it is compiled at -O2 and runs several times faster than the
+# harness of make test. The functions are cut as in the coverage build.
+LONG_VERILATE := verilator --output-split-cfuncs 2000
 
-perf-rh:
-	@$(MAKE) --no-print-directory TB_BUILD=$(BUILD)/tb VERILATE=verilator $(LONG_TB)
-	$(LONG_TB) --test perf_rh_window --seed 85 --max-cycles 25000000
+tb-long:
+	@$(MAKE) --no-print-directory TB_BUILD=$(LONG_TB_BUILD) VERILATE="$(LONG_VERILATE)" TB_COVERAGE= \
+	  TB_JOBS=2 $(LONG_TB)
+
+adr-during-sweep: tb-long
+	@mkdir -p $(LONG_LOGS)
+	$(LONG_TB) --test adr_during_sweep --seed 84 --hang-cycles 4000000 --max-cycles 8000000 | \
+	  tee $(LONG_LOGS)/adr_during_sweep.$(LONG_BUILD).84.log; exit $${PIPESTATUS[0]}
+
+perf-rh: tb-long
+	@mkdir -p $(LONG_LOGS)
+	$(LONG_TB) --test perf_rh_window --seed 85 --max-cycles 25000000 | \
+	  tee $(LONG_LOGS)/perf_rh_window.$(LONG_BUILD).85.log; exit $${PIPESTATUS[0]}
 
 clean:
 	rm -rf $(BUILD)
