@@ -20,7 +20,7 @@ TB_JOBS ?= 4
 include dv/tb/tb.mk
 include dv/model/model.mk
 
-.PHONY: all lint lint-verilator lint-slang lint-format elab test mutants model random-long clean adr-during-sweep perf-rh tb-long \
+.PHONY: all lint lint-verilator lint-slang lint-format elab test mutants model random-long clean adr-during-sweep perf-rh rh-overflow-long tb-long \
         formal formal-long \
         test-hmatrix test-ecc test-phy-if test-recovery test-wq test-scrub test-sched test-rh test-top test-top-verilator tb-build-sim
 
@@ -253,6 +253,11 @@ perf-rh: tb-long
 	@mkdir -p $(LONG_LOGS)
 	$(LONG_TB) --test perf_rh_window --seed 85 --max-cycles 25000000 | \
 	  tee $(LONG_LOGS)/perf_rh_window.$(LONG_BUILD).85.log; exit $${PIPESTATUS[0]}
+
+rh-overflow-long: tb-long
+	@mkdir -p $(LONG_LOGS)
+	$(LONG_TB) --test rh_table_overflow_long --seed 62 | \
+	  tee $(LONG_LOGS)/rh_table_overflow_long.$(LONG_BUILD).62.log; exit $${PIPESTATUS[0]}
 
 clean:
 	rm -rf $(BUILD)
