@@ -235,9 +235,10 @@ LONG_TB := $(LONG_TB_BUILD)/$(LONG_BUILD)/tb
 LONG_LOGS := $(LONG_TB_BUILD)/logs
 
 # Harness of the long runs
-# It is the Verilator harness with its assertions and checkers but without
-# coverage, so it is compiled at -O2 and runs several times faster than the
-# harness of make test. The functions are cut as in the coverage build.
+# Build the Verilator harness with its assertions and checkers but without
+# coverage, at -O2, with its functions cut as in the coverage build. It runs
+# about one and a half times as fast as the coverage harness of make test. It
+# is kept single-threaded because two threads ran slower on the shared machine.
 LONG_VERILATE := verilator --output-split-cfuncs 2000
 
 tb-long:
