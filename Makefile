@@ -236,9 +236,9 @@ LONG_LOGS := $(LONG_TB_BUILD)/logs
 
 # Harness of the long runs
 # Build the Verilator harness with its assertions and checkers but without
-# coverage, at -O2, with its functions cut as in the coverage build. It runs
-# about one and a half times as fast as the coverage harness of make test. It
-# is kept single-threaded because two threads ran slower on the shared machine.
+# coverage, at -O2. It runs about one and a half times as fast as the coverage
+# harness of make test. The functions are cut only to build it four times
+# faster, and two threads ran slower on the shared machine.
 LONG_VERILATE := verilator --output-split-cfuncs 2000
 
 tb-long:
