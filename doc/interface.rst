@@ -495,11 +495,20 @@ Timing registers
 Every DRAM timing is a register in controller cycles. A register value ``N``
 means that the later command may be placed no earlier than ``N`` cycles after
 the cycle of the earlier one. A command to a bank or rank is placed at least
-two cycles after a row command to it, and two ACTs of a subchannel at least
-two cycles apart, so the values 0 and 1 of a timing that starts at a row
-command act as 2. The device model checks the same constraints in
-DRAM clocks from the phase positions (row commands at phase 0, column commands
-at phase 2).
+two cycles after a row command to it, and two ACTs of a rank at least two
+cycles apart, so the values 0 and 1 of a timing that starts at a row command
+act as 2. ACTs of two ranks of a subchannel may come in consecutive cycles.
+The device model checks the same constraints in DRAM clocks from the phase
+positions (row commands at phase 0, column commands at phase 2).
+
+``T_WTR_S``, ``T_WTR_L`` and ``T_WR`` are served as ``max(value, T_WL + 3)``,
+so a RD to a rank comes at least ``T_WL + 3`` cycles after a WR to that rank,
+and a PRE, PREsb, PREab or auto-precharge of a bank at least ``T_WL + 3``
+cycles after a WR to that bank, whatever the registers hold. Every rule below
+that names one of these three registers, the placement of an auto-precharge
+and the wait ``T_WR + T_RP`` included, counts the served value. A WR to a RD
+of another rank waits ``T_RTRS`` with no floor, which assumes a PHY whose
+read latency exceeds ``T_WL``.
 
 To turn a JEDEC minimum of ``n`` DRAM clocks (``nCK``, with ``tCK`` = 0.78125
 ns and each nanosecond value rounded up to whole clocks) into a register value:

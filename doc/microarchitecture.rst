@@ -307,10 +307,18 @@ so the scheduler's issue check masks, in that cycle only:
   REFsb, every bank of the rank for PREab, REFab, SRE, SRX, PDE and PDX),
   where a rank-wide command, PREsb or REFsb is refused when the registered
   command acts on any of its banks;
-* every ACT of the subchannel, of any rank, after a registered ACT, so the
-  ACT picks of a subchannel are at least two cycles apart and the tracker
-  counts each ACT before the next one is picked;
+* every ACT of the rank of a registered ACT, so the ACT picks of a rank
+  are at least two cycles apart and the tracker counts each ACT of a rank
+  before the next one of that rank is picked;
 * every ACT and REFsb to the rank of a registered REFsb.
+
+An ACT of the other rank may be picked in ``t + 1``. The tracker raises
+``rh_mitig_only`` in the cycle in which ``row_bcast`` carries an ACT that may
+still take the last place of its trigger queue, so such an ACT is refused
+only when the registered ACT could trigger. The look-ahead ``can_act`` of a
+rank is held low while a queue's row candidate asks for an ACT of that rank,
+because that ACT would mask the rank in the cycle in which the new pick is
+checked. The ACTs of the other rank stay in the look-ahead.
 
 The mask is decoded from ``row_issue_r`` alone, a register, so it adds no
 logic between a candidate and the pick. The earliest later command to the
@@ -384,6 +392,18 @@ one-less load values of the counters and the turnaround comparisons. No
 path runs from a timing register through an adder into a command decision
 in one cycle. A settle chain is at most two registers long.
 
+The write data of a WR occupies the cycles ``T_WL`` and ``T_WL + 1`` after
+it, so ``qz_bank_timing`` serves ``T_WTR_S``, ``T_WTR_L`` and ``T_WR`` as
+``max(value, T_WL + 3)`` (the floor, summed in nine bits and held at 255).
+The floor is taken in the same first register as the value less one, and
+every value derived from the three registers (the auto-precharge sum
+``T_WR + T_RP``, the idle flags and the rank timing's flags) starts from the
+served value. A RD therefore never reaches a rank, and a PRE or an
+auto-precharge never reaches a bank, before the write data of an earlier WR
+has been sent. Because a served ``T_WTR_S`` or ``T_WTR_L`` is always above
+1, the look-ahead hold-back treats a WR as blocking every RD of its rank.
+``T_MAX`` stays the longest programmed value, ``T_WL`` included.
+
 .. list-table::
    :header-rows: 1
 
@@ -394,12 +414,13 @@ in one cycle. A settle chain is at most two registers long.
      - Longest timing of each of five groups, ``T_RCD``
      - ``T_MAX + 8`` (quiet limit), ``T_RCD + T_MAX + 8`` (ownership limit)
    * - ``qz_sched``
-     - Turnaround flags (a ``T_CCD_*``, ``T_WTR_*``, ``T_RTW`` or
-       ``T_RTRS`` above 1) of the look-ahead hold-back
+     - Turnaround flags (a ``T_CCD_*``, ``T_RTW`` or ``T_RTRS`` above 1) of
+       the look-ahead hold-back
      -
    * - ``qz_bank_timing``
      - Every timing less one, ``T_RTP + T_RP - 1``, ``T_WR + T_RP - 1`` and
-       the flags of the bank loads and auto-precharge waits
+       the flags of the bank loads and auto-precharge waits, each from the
+       served ``T_WTR_S``, ``T_WTR_L`` and ``T_WR``
      -
    * - ``qz_rank_timing``
      -
