@@ -509,8 +509,6 @@ module qz_sched
   logic ccd_l_block;
   logic ccd_s_block;
   logic ccd_l_wr_block;
-  logic wtr_l_block;
-  logic wtr_s_block;
   logic rtw_block;
   logic rtrs_block;
 
@@ -518,8 +516,6 @@ module qz_sched
     ccd_l_block    <= (i_timing.ccd_l > 8'd1);
     ccd_s_block    <= (i_timing.ccd_s > 8'd1);
     ccd_l_wr_block <= (i_timing.ccd_l_wr > 8'd1);
-    wtr_l_block    <= (i_timing.wtr_l > 8'd1);
-    wtr_s_block    <= (i_timing.wtr_s > 8'd1);
     rtw_block      <= (i_timing.rtw > 8'd1);
     rtrs_block     <= (i_timing.rtrs > 8'd1);
   end
@@ -565,9 +561,10 @@ module qz_sched
         wr_same = wr_here && (i_wr_col_cand.addr.bg == BG_W'(g));
 
         // Reads wait on reads and writes of the rank and on other-rank traffic
+        // The served T_WTR is at least T_WL + 3, so a write holds back every
+        // read of its rank.
         rd_hold[r][g] = (ccd_l_block && (rd_same || rmw_same)) ||
-            (ccd_s_block && ((rd_here && !rd_same) || (rmw_here && !rmw_same))) ||
-            (wtr_l_block && wr_same) || (wtr_s_block && wr_here && !wr_same) ||
+            (ccd_s_block && ((rd_here && !rd_same) || (rmw_here && !rmw_same))) || wr_here ||
             (rtrs_block && ((rd_col_pending && !rd_here) || (rmw_col_pending && !rmw_here) ||
                             (wr_col_pending && !wr_here)));
 
@@ -729,10 +726,16 @@ module qz_sched
   logic [NUM_RANKS-1:0][FORCE_WAIT_W-1:0] force_wait_r;
   logic [2:0][FORCE_WAIT_W-1:0] force_part_r;
   logic [FORCE_WAIT_W-1:0] force_bound_r;
+  logic [FORCE_WAIT_W-1:0] write_floor;
+  logic [FORCE_WAIT_W-1:0] wr_served;
+
+  assign write_floor = FORCE_WAIT_W'(i_timing.wl) + FORCE_WAIT_W'(3);
+  assign wr_served = (FORCE_WAIT_W'(i_timing.wr) > write_floor) ? FORCE_WAIT_W'(i_timing.wr) :
+      write_floor;
 
   always_ff @(posedge i_clk) begin
-    force_part_r[0] <= FORCE_WAIT_W'(i_timing.ras) + FORCE_WAIT_W'(i_timing.rtp) +
-        FORCE_WAIT_W'(i_timing.wr) + FORCE_WAIT_W'(i_timing.rp);
+    force_part_r[0] <= FORCE_WAIT_W'(i_timing.ras) + FORCE_WAIT_W'(i_timing.rtp) + wr_served +
+        FORCE_WAIT_W'(i_timing.rp);
     force_part_r[1] <= FORCE_WAIT_W'(i_timing.rc) + FORCE_WAIT_W'(i_timing.rfc) +
         FORCE_WAIT_W'(i_timing.rfcsb) + FORCE_WAIT_W'(i_timing.refsbrd);
     force_part_r[2] <= FORCE_WAIT_W'(i_timing.cpded) + FORCE_WAIT_W'(i_timing.pd) +
@@ -790,6 +793,94 @@ module qz_sched
       i_enable, 2
   ))
   else $error("scheduler started before its derived timing values settled");
+
+  // Keep every RD and precharge behind the write data of an earlier WR
+  // The ages count cycles from the pick. A row and a column command of one
+  // pick reach the PHY in the same cycle, so the ages are PHY distances. An
+  // ACT after a WR to its bank comes after a precharge, which must follow
+  // the write data, and T_RP.
+  localparam int AGE_W = TIMING_W + 2;
+
+  logic [NUM_RANKS-1:0][AGE_W-1:0] rank_wr_age_r;
+  logic [NUM_BANKS-1:0][AGE_W-1:0] bank_wr_age_r;
+  logic [AGE_W-1:0] data_floor_r;
+  logic [AGE_W-1:0] act_floor_r;
+  bank_idx_t pick_bank;
+  bank_idx_t col_pick_bank;
+  logic [NUM_BANKS-1:0] pick_closes;
+
+  always_ff @(posedge i_clk) begin
+    data_floor_r <= AGE_W'(i_timing.wl) + AGE_W'(3);
+    act_floor_r  <= AGE_W'(i_timing.wl) + AGE_W'(3) + AGE_W'(i_timing.rp);
+  end
+
+  assign pick_bank = {row_pick.rank, row_pick.bg, row_pick.bank};
+  assign col_pick_bank = {o_col_issue.rank, o_col_issue.bg, o_col_issue.bank};
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (!i_rst_n) begin
+        rank_wr_age_r[r] <= '1;
+      end else if (o_col_issue.valid && (o_col_issue.cmd == COL_WR) &&
+                   (o_col_issue.rank == RANK_W'(r))) begin
+        rank_wr_age_r[r] <= AGE_W'(1);
+      end else if (rank_wr_age_r[r] != '1) begin
+        rank_wr_age_r[r] <= rank_wr_age_r[r] + 1'b1;
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!i_rst_n) begin
+        bank_wr_age_r[b] <= '1;
+      end else if (o_col_issue.valid && (o_col_issue.cmd == COL_WR) &&
+                   (col_pick_bank == bank_idx_t'(b))) begin
+        bank_wr_age_r[b] <= AGE_W'(1);
+      end else if (bank_wr_age_r[b] != '1) begin
+        bank_wr_age_r[b] <= bank_wr_age_r[b] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic same_rank;
+      same_rank = (row_pick.rank == RANK_W'(b / BANKS_PER_RANK));
+      pick_closes[b] = same_rank && (((row_pick.cmd == ROW_PRE) && (pick_bank == bank_idx_t'(b))) ||
+          ((row_pick.cmd == ROW_PRESB) && (row_pick.bank == BANK_W'(b % BANKS_PER_BG))) ||
+          (row_pick.cmd == ROW_PREAB));
+    end
+  end
+
+  a_write_to_read_floor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_issue.valid && (o_col_issue.cmd == COL_RD) |->
+      (rank_wr_age_r[o_col_issue.rank] >= data_floor_r))
+  else
+    $error(
+        "RD to rank %0d %0d cycles after a WR, before its write data",
+        o_col_issue.rank,
+        rank_wr_age_r[o_col_issue.rank]
+    );
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_write_floor
+    a_write_to_precharge_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pick_closes[b] |-> (bank_wr_age_r[b] >= data_floor_r))
+    else
+      $error(
+          "precharge of bank %0d %0d cycles after a WR, before its write data", b, bank_wr_age_r[b]
+      );
+
+    a_write_to_activate_floor :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (row_pick.cmd == ROW_ACT) && (pick_bank == bank_idx_t'(b)) |->
+        (bank_wr_age_r[b] >= act_floor_r))
+    else
+      $error(
+          "ACT to bank %0d %0d cycles after a WR, before its precharge could follow",
+          b,
+          bank_wr_age_r[b]
+      );
+  end
 
   a_no_start_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain && !started |->
