@@ -504,8 +504,8 @@ module qz_sched
   // comes back in the same phase of the next command, so the oldest request
   // could lose to younger ones forever. The registered candidates are known
   // at the start of the cycle, so each one that can issue is assumed to issue.
-  // ACTs of a subchannel are always two cycles apart, so an ACT holds back
-  // every ACT pick.
+  // ACTs of a rank are always two cycles apart, so an ACT holds back the ACT
+  // picks of its rank.
   logic ccd_l_block;
   logic ccd_s_block;
   logic ccd_l_wr_block;
@@ -527,7 +527,7 @@ module qz_sched
   logic wq_act_pending;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] rd_hold;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] wr_hold;
-  logic act_hold;
+  logic [NUM_RANKS-1:0] act_hold;
 
   assign rd_col_pending = serving && !write_mode_r && !i_drain && i_rd_col_cand.valid &&
       i_rd_credit_ok && !reserve[{
@@ -542,7 +542,13 @@ module qz_sched
   assign rd_act_pending = serving && !i_drain && (!write_mode_r || i_rd_row_cand.urgent) &&
       i_rd_row_cand.valid && (i_rd_row_cand.cmd == ROW_ACT);
   assign wq_act_pending = serving && i_wq_row_cand.valid && (i_wq_row_cand.cmd == ROW_ACT);
-  assign act_hold = rd_act_pending || wq_act_pending;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      act_hold[r] = (rd_act_pending && (i_rd_row_cand.addr.rank == RANK_W'(r))) ||
+          (wq_act_pending && (i_wq_row_cand.addr.rank == RANK_W'(r)));
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
@@ -590,7 +596,7 @@ module qz_sched
     o_can_wr  = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       o_can_pre[b] = next_pre[b] && !rank_asleep[b/BANKS_PER_RANK] && !owned[b];
-      o_can_act[b] = next_act[b] && !rank_asleep[b/BANKS_PER_RANK] && !act_hold;
+      o_can_act[b] = next_act[b] && !rank_asleep[b/BANKS_PER_RANK] && !act_hold[b/BANKS_PER_RANK];
       o_can_rd[b] = next_rd[b] && !rank_asleep[b/BANKS_PER_RANK] &&
           !rd_hold[b/BANKS_PER_RANK][(b/BANKS_PER_BG)%NUM_BG];
       o_can_wr[b] = next_wr[b] && !rank_asleep[b/BANKS_PER_RANK] &&

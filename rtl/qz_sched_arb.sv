@@ -147,19 +147,20 @@ module qz_sched_arb
   // Mask the banks of the registered row command
   // The tables show the command in row_issue_r only from the next cycle, so
   // in this cycle every command to the banks it acts on is refused. An ACT
-  // also refuses every ACT of the subchannel, so the tracker counts each ACT
-  // before the next is picked, and a REFsb every ACT and REFsb of its rank.
+  // also refuses every ACT of its rank, so the tracker counts each ACT of a
+  // rank before the next is picked, and a REFsb every ACT and REFsb of its
+  // rank. An ACT of the other rank may go, because the tracker stops it with
+  // rh_mitig_only when the registered ACT could take the last trigger place.
   // The decode reads the register alone.
   logic [NUM_BANK_IDX-1:0] mask_bank;
-  logic mask_act;
+  logic [NUM_RANKS-1:0] mask_act_rank;
   logic [NUM_RANKS-1:0] mask_refsb_rank;
   logic [NUM_RANKS-1:0] mask_rank;
   logic [NUM_RANKS-1:0][BANKS_PER_BG-1:0] mask_index;
 
-  assign mask_act = (i_row_issue_r.cmd == ROW_ACT);
-
   always_comb begin
     mask_bank = '0;
+    mask_act_rank = '0;
     mask_refsb_rank = '0;
     mask_rank = '0;
     mask_index = '0;
@@ -178,6 +179,7 @@ module qz_sched_arb
       endcase
     end
     for (int r = 0; r < NUM_RANKS; r++) begin
+      mask_act_rank[r] = (i_row_issue_r.cmd == ROW_ACT) && (i_row_issue_r.rank == RANK_W'(r));
       mask_refsb_rank[r] = (i_row_issue_r.cmd == ROW_REFSB) && (i_row_issue_r.rank == RANK_W'(r));
       mask_rank[r] = |mask_bank[r*BANKS_PER_RANK+:BANKS_PER_RANK];
       for (int g = 0; g < NUM_BG; g++) begin
@@ -196,12 +198,15 @@ module qz_sched_arb
 
   always_comb begin
     for (int b = 0; b < NUM_BANK_IDX; b++) begin
+      logic act_rank;
       logic refsb_rank;
+      act_rank   = 1'b0;
       refsb_rank = 1'b0;
       if (b < NUM_BANKS) begin
+        act_rank   = mask_act_rank[b/BANKS_PER_RANK];
         refsb_rank = mask_refsb_rank[b/BANKS_PER_RANK];
       end
-      can_act[b] = i_can_act[b] && !mask_bank[b] && !mask_act && !refsb_rank;
+      can_act[b] = i_can_act[b] && !mask_bank[b] && !act_rank && !refsb_rank;
       can_pre[b] = i_can_pre[b] && !mask_bank[b];
       can_rd[b]  = i_can_rd[b] && !mask_bank[b];
       can_wr[b]  = i_can_wr[b] && !mask_bank[b];
@@ -1023,8 +1028,9 @@ module qz_sched_arb
   else $error("row command to bank %0d in the cycle after a row command to it", row_bank);
 
   a_mask_act :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_is_act |-> !mask_act)
-  else $error("ACT in the cycle after another ACT");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      row_is_act |-> !mask_act_rank[o_row_pick.rank])
+  else $error("ACT to rank %0d in the cycle after another ACT of the rank", o_row_pick.rank);
 
   a_mask_refsb :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
