@@ -10,7 +10,7 @@ module tb_sched;
 
   localparam int NUM_RANKS = 2;
   localparam int SLOTS = 16;
-  localparam int NUM_TESTS = 31;
+  localparam int NUM_TESTS = 33;
   localparam longint NEVER = -64'sd1000000000;
   localparam int DRAIN_LIMIT = 400000;
   localparam longint WATCHDOG_CYCLES = 64'd20000000;
@@ -256,6 +256,7 @@ module tb_sched;
     bit rank0_only;
     bit row_floor;
     int write_floor;
+    int act_ranks;
   } test_t;
 
   test_t test;
@@ -1470,8 +1471,8 @@ module tb_sched;
     if (!q.valid || !u_dut.serving || u_dut.rank_asleep[q.addr.rank]) return 1'b0;
     if (col_issue.valid && int'({col_issue.rank, col_issue.bg, col_issue.bank}) == b) return 1'b0;
     if (acts_on(row_issue_port, b)) return 1'b0;
-    if (q.cmd == ROW_ACT && (row_issue_port.cmd == ROW_ACT || (row_issue_port.cmd == ROW_REFSB &&
-                                                               row_issue_port.rank == q.addr.rank))) begin
+    if (q.cmd == ROW_ACT && (row_issue_port.cmd == ROW_ACT || row_issue_port.cmd == ROW_REFSB) &&
+        row_issue_port.rank == q.addr.rank) begin
       return 1'b0;
     end
     if (q.cmd == ROW_ACT) return u_dut.can_act[b];
@@ -1497,6 +1498,9 @@ module tb_sched;
   int counter_checks;
 
   task automatic reset_picks();
+    cross_rank_acts = 0;
+    same_rank_act_gaps = 0;
+    for (int r = 0; r < NUM_RANKS; r++) last_act_pick[r] = NEVER;
     for (int b = 0; b < NUM_BANK_IDX; b++) begin
       act_pick[b] = NEVER;
       pre_pick[b] = NEVER;
@@ -1520,9 +1524,14 @@ module tb_sched;
     endcase
   endfunction
 
+  // ACT picks of two ranks in consecutive cycles, and of one rank two cycles apart
+  int cross_rank_acts;
+  int same_rank_act_gaps;
+  longint last_act_pick[NUM_RANKS];
+
   // Nothing is picked for a bank in the cycle after a row command to it, no
-  // ACT in the cycle after an ACT, and no ACT or REFsb of a rank in the cycle
-  // after its REFsb
+  // ACT of a rank in the cycle after an ACT or REFsb of the rank, and no
+  // REFsb of a rank in the cycle after its REFsb
   task automatic check_mask();
     row_issue_t held;
     held = row_issue_port;
@@ -1541,8 +1550,8 @@ module tb_sched;
           break;
         end
       end
-      if (row_issue.cmd == ROW_ACT && held.cmd == ROW_ACT) begin
-        fail("ACT a cycle after another ACT of the subchannel");
+      if (row_issue.cmd == ROW_ACT && held.cmd == ROW_ACT && row_issue.rank == held.rank) begin
+        fail($sformatf("ACT to rank %0d a cycle after another ACT of the rank", row_issue.rank));
       end
       if ((row_issue.cmd == ROW_ACT || row_issue.cmd == ROW_REFSB) && held.cmd == ROW_REFSB &&
           row_issue.rank == held.rank) begin
@@ -1591,6 +1600,13 @@ module tb_sched;
 
   // Note this cycle's picks, before the checker applies them
   task automatic note_picks();
+    if (row_issue.cmd == ROW_ACT) begin
+      int r;
+      r = int'(row_issue.rank);
+      if (row_issue_port.cmd == ROW_ACT && row_issue_port.rank != row_issue.rank) cross_rank_acts++;
+      if (cycle - last_act_pick[r] == 2) same_rank_act_gaps++;
+      last_act_pick[r] = cycle;
+    end
     for (int b = 0; b < NUM_RANKS * BANKS_PER_RANK; b++) begin
       if (acts_on(row_issue, b)) begin
         case (row_issue.cmd)
@@ -2313,7 +2329,7 @@ module tb_sched;
       end
     end
     if (test.pd_idle != 0 && power_downs == 0) fail("no rank ever entered power-down");
-    if (test.rank0_only) begin
+    if (test.rank0_only && test.pd_idle != 0) begin
       $display("  %0d cycles of a rank in power-down beside queued work of another rank", pd_kept);
       if (pd_kept < test.traffic_cycles / 10) begin
         fail($sformatf("only %0d cycles of power-down beside rank-0 traffic", pd_kept));
@@ -2325,6 +2341,12 @@ module tb_sched;
              counter_checks);
     $display("  %0d RDs and %0d precharges exactly at a write-data floor above the register",
              floor_rd_exact, floor_pre_exact);
+    $display("  %0d ACTs a cycle after an ACT of the other rank, %0d two cycles after one of their own",
+             cross_rank_acts, same_rank_act_gaps);
+    if (test.act_ranks == 2 && cross_rank_acts == 0) begin
+      fail("no ACTs of the two ranks in consecutive cycles");
+    end
+    if (test.act_ranks != 0 && same_rank_act_gaps == 0) fail("no ACTs of one rank two cycles apart");
     if (test.write_floor != 0 && (floor_rd_exact == 0 || floor_pre_exact == 0)) begin
       fail("no RD or no precharge met the write-data floor exactly");
     end
@@ -2372,6 +2394,7 @@ module tb_sched;
     t.rank0_only = 1'b0;
     t.row_floor = 1'b0;
     t.write_floor = 0;
+    t.act_ranks = 0;
     return t;
   endfunction
 
@@ -2538,6 +2561,20 @@ module tb_sched;
                           30000);
     tests[30].write_floor = 2;
     tests[30].aux_rate = 10;
+
+    // ACTs as close as the timings allow. With traffic on both ranks the
+    // ranks take ACTs in consecutive cycles, and with host traffic on rank 0
+    // alone both queues and the requesters press ACTs of one rank, which
+    // must stay two cycles apart.
+    tests[31] = make_test("act_two_ranks", 32'h0aac_0002, 1, 1'b0, 1'b0, 1'b0, 90, 30, 10, 20000);
+    tests[31].act_spacing = 1'b1;
+    tests[31].act_ranks = 2;
+    tests[31].aux_rate = 10;
+    tests[32] = make_test("act_one_rank", 32'h0aac_0003, 1, 1'b1, 1'b0, 1'b0, 70, 60, 60, 20000);
+    tests[32].act_spacing = 1'b1;
+    tests[32].rank0_only = 1'b1;
+    tests[32].act_ranks = 1;
+    tests[32].aux_rate = 20;
     // Run one test alone when +test=NAME is given
     if (!$value$plusargs("test=%s", only_test)) only_test = "";
     for (int k = 0; k < NUM_TESTS; k++) begin
