@@ -501,14 +501,21 @@ act as 2. ACTs of two ranks of a subchannel may come in consecutive cycles.
 The device model checks the same constraints in DRAM clocks from the phase
 positions (row commands at phase 0, column commands at phase 2).
 
-``T_WTR_S``, ``T_WTR_L`` and ``T_WR`` are served as ``max(value, T_WL + 3)``,
-so a RD to a rank comes at least ``T_WL + 3`` cycles after a WR to that rank,
-and a PRE, PREsb, PREab or auto-precharge of a bank at least ``T_WL + 3``
-cycles after a WR to that bank, whatever the registers hold. Every rule below
-that names one of these three registers, the placement of an auto-precharge
-and the wait ``T_WR + T_RP`` included, counts the served value. A WR to a RD
-of another rank waits ``T_RTRS`` with no floor, which assumes a PHY whose
-read latency exceeds ``T_WL``.
+``T_WTR_S``, ``T_WTR_L`` and ``T_WR`` count from the WR and include the
+write latency, so they must reach past the write burst by the JEDEC minimums
+tWTR_S (4 nCK), tWTR_L (16 nCK) and tWR (30 ns, 39 nCK), converted by the rule
+below:
+
+* ``T_WTR_S`` at least ``T_WL + 3``,
+* ``T_WTR_L`` at least ``T_WL + 6``,
+* ``T_WR`` at least ``T_WL + 13``.
+
+A write to ``CTRL`` that sets ``ENABLE`` while one of these relations does not
+hold gets ``PSLVERR`` and changes nothing, so the controller stays disabled.
+The controller therefore always runs with the programmed values. The
+reference set lies exactly on the three relations. A WR followed by a RD of
+another rank waits ``T_RTRS`` only, which assumes a PHY whose read latency is
+longer than ``T_WL``.
 
 To turn a JEDEC minimum of ``n`` DRAM clocks (``nCK``, with ``tCK`` = 0.78125
 ns and each nanosecond value rounded up to whole clocks) into a register value:
@@ -1279,8 +1286,9 @@ Registers
 Registers are 32 bits wide at 12-bit byte addresses. ``o_apb_pready`` is high
 in every access phase, so every access takes two cycles. An access to an
 address not listed reads 0 and gets ``PSLVERR``. A write to a register marked
-*locked* while ``CTRL.ENABLE`` is 1 gets ``PSLVERR`` and changes nothing.
-Reserved bits read 0. A write to a read-only register is ignored without
+*locked* while ``CTRL.ENABLE`` is 1 gets ``PSLVERR`` and changes nothing, and
+so does a write that sets ``CTRL.ENABLE`` while the write timings break their
+relations to ``T_WL`` (see Timing registers). Reserved bits read 0. A write to a read-only register is ignored without
 ``PSLVERR``. ``o_apb_pready`` is high in every cycle outside reset.
 
 The following rules complete the table:

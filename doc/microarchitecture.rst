@@ -392,17 +392,20 @@ one-less load values of the counters and the turnaround comparisons. No
 path runs from a timing register through an adder into a command decision
 in one cycle. A settle chain is at most two registers long.
 
-The write data of a WR occupies the cycles ``T_WL`` and ``T_WL + 1`` after
-it, so ``qz_bank_timing`` serves ``T_WTR_S``, ``T_WTR_L`` and ``T_WR`` as
-``max(value, T_WL + 3)`` (the floor, summed in nine bits and held at 255).
-The floor is taken in the same first register as the value less one, and
-every value derived from the three registers (the auto-precharge sum
-``T_WR + T_RP``, the idle flags and the rank timing's flags) starts from the
-served value. A RD therefore never reaches a rank, and a PRE or an
-auto-precharge never reaches a bank, before the write data of an earlier WR
-has been sent. Because a served ``T_WTR_S`` or ``T_WTR_L`` is always above
-1, the look-ahead hold-back treats a WR as blocking every RD of its rank.
-``T_MAX`` stays the longest programmed value, ``T_WL`` included.
+The scheduler serves the programmed values. ``qz_regs`` refuses the write that
+sets ``CTRL.ENABLE`` while ``T_WTR_S``, ``T_WTR_L`` or ``T_WR`` breaks its
+relation to ``T_WL`` (see Timing registers in the interface specification).
+It compares the four registers into a register of its own every cycle, so
+the compare lags them by a cycle. The refusal is decided in the access phase
+of the ``CTRL`` write from that register and from a register of the setup
+phase that marks a write setting ``ENABLE``, so no APB input and no adder
+lies on the path to ``PSLVERR``. A timing write commits at the end of its
+access phase, and the setup phase of the next access follows one cycle later
+at the earliest, so the compare read in the access phase always holds every
+committed value. Because an enabled controller has ``T_WTR_S`` and
+``T_WTR_L`` above 1, the look-ahead hold-back treats a WR as blocking every
+RD of its rank. The assertion ``a_write_timings`` of ``qz_sched`` checks the
+relations while the scheduler runs.
 
 .. list-table::
    :header-rows: 1
@@ -419,8 +422,7 @@ has been sent. Because a served ``T_WTR_S`` or ``T_WTR_L`` is always above
      -
    * - ``qz_bank_timing``
      - Every timing less one, ``T_RTP + T_RP - 1``, ``T_WR + T_RP - 1`` and
-       the flags of the bank loads and auto-precharge waits, each from the
-       served ``T_WTR_S``, ``T_WTR_L`` and ``T_WR``
+       the flags of the bank loads and auto-precharge waits
      -
    * - ``qz_rank_timing``
      -

@@ -7,7 +7,7 @@ module qz_bank_timing
 ) (
     input  logic                                             i_clk,
     input  logic                                             i_rst_n,
-    // The refresh interval is not used here
+    // The refresh interval and write latency are not used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  timing_t                                          i_timing,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -77,29 +77,6 @@ module qz_bank_timing
     return (value < wait_t'(2)) ? wait_t'(2) : value;
   endfunction
 
-  // Raise the waits after a WR to the end of its write data
-  // The data leaves T_WL and T_WL + 1 cycles after the WR, so a RD or a
-  // precharge placed by a shorter T_WTR or T_WR would reach the DRAM first.
-  // The floor is summed in one more bit and held at the largest wait.
-  localparam int FLOOR_W = TIMING_W + 1;
-
-  function automatic wait_t write_floor(input wait_t value, input wait_t write_latency);
-    logic [FLOOR_W-1:0] floor;
-    floor = FLOOR_W'(write_latency) + FLOOR_W'(3);
-    if (floor > FLOOR_W'(wait_t'('1))) begin
-      floor = FLOOR_W'(wait_t'('1));
-    end
-    return (FLOOR_W'(value) > floor) ? value : wait_t'(floor);
-  endfunction
-
-  wait_t wr_served;
-  wait_t wtr_s_served;
-  wait_t wtr_l_served;
-
-  assign wr_served = write_floor(i_timing.wr, i_timing.wl);
-  assign wtr_s_served = write_floor(i_timing.wtr_s, i_timing.wl);
-  assign wtr_l_served = write_floor(i_timing.wtr_l, i_timing.wl);
-
   // Register the timings that place an auto-precharge, and every timing less one
   wait_t   rp_r;
   wait_t   rtp_r;
@@ -109,7 +86,7 @@ module qz_bank_timing
   always_ff @(posedge i_clk) begin
     rp_r  <= i_timing.rp;
     rtp_r <= i_timing.rtp;
-    wr_r  <= wr_served;
+    wr_r  <= i_timing.wr;
   end
 
   // Precompute how an auto-precharge load compares with the idle limits
@@ -135,14 +112,14 @@ module qz_bank_timing
 
   always_ff @(posedge i_clk) begin
     rtp_rp_m1_r <= sum_minus_one(i_timing.rtp, i_timing.rp);
-    wr_rp_m1_r  <= sum_minus_one(wr_served, i_timing.rp);
+    wr_rp_m1_r  <= sum_minus_one(i_timing.wr, i_timing.rp);
   end
 
   always_ff @(posedge i_clk) begin
     rtp_rp_over1_r <= (ACT_WAIT_W'(i_timing.rtp) + ACT_WAIT_W'(i_timing.rp) > ACT_WAIT_W'(1));
     rtp_rp_over2_r <= (ACT_WAIT_W'(i_timing.rtp) + ACT_WAIT_W'(i_timing.rp) > ACT_WAIT_W'(2));
-    wr_rp_over1_r  <= (ACT_WAIT_W'(wr_served) + ACT_WAIT_W'(i_timing.rp) > ACT_WAIT_W'(1));
-    wr_rp_over2_r  <= (ACT_WAIT_W'(wr_served) + ACT_WAIT_W'(i_timing.rp) > ACT_WAIT_W'(2));
+    wr_rp_over1_r  <= (ACT_WAIT_W'(i_timing.wr) + ACT_WAIT_W'(i_timing.rp) > ACT_WAIT_W'(1));
+    wr_rp_over2_r  <= (ACT_WAIT_W'(i_timing.wr) + ACT_WAIT_W'(i_timing.rp) > ACT_WAIT_W'(2));
     ras_need1_r    <= (i_timing.rp > wait_t'(1)) ? '0 : wait_t'(2) - i_timing.rp;
     ras_need2_r    <= (i_timing.rp > wait_t'(2)) ? '0 : wait_t'(3) - i_timing.rp;
   end
@@ -154,15 +131,15 @@ module qz_bank_timing
     timing_m1_r.ras      <= minus_one(i_timing.ras);
     timing_m1_r.rc       <= minus_one(i_timing.rc);
     timing_m1_r.rtp      <= minus_one(i_timing.rtp);
-    timing_m1_r.wr       <= minus_one(wr_served);
+    timing_m1_r.wr       <= minus_one(i_timing.wr);
     timing_m1_r.rrd_s    <= minus_one(rrd_floor(i_timing.rrd_s));
     timing_m1_r.rrd_l    <= minus_one(rrd_floor(i_timing.rrd_l));
     timing_m1_r.faw      <= minus_one(i_timing.faw);
     timing_m1_r.ccd_s    <= minus_one(i_timing.ccd_s);
     timing_m1_r.ccd_l    <= minus_one(i_timing.ccd_l);
     timing_m1_r.ccd_l_wr <= minus_one(i_timing.ccd_l_wr);
-    timing_m1_r.wtr_s    <= minus_one(wtr_s_served);
-    timing_m1_r.wtr_l    <= minus_one(wtr_l_served);
+    timing_m1_r.wtr_s    <= minus_one(i_timing.wtr_s);
+    timing_m1_r.wtr_l    <= minus_one(i_timing.wtr_l);
     timing_m1_r.rtw      <= minus_one(i_timing.rtw);
     timing_m1_r.rtrs     <= minus_one(i_timing.rtrs);
     timing_m1_r.rfc      <= minus_one(i_timing.rfc);
@@ -195,12 +172,12 @@ module qz_bank_timing
   always_ff @(posedge i_clk) begin
     rtp_over0_r    <= (i_timing.rtp > wait_t'(0));
     rtp_over1_r    <= (i_timing.rtp > wait_t'(1));
-    wr_over0_r     <= (wr_served > wait_t'(0));
-    wr_over1_r     <= (wr_served > wait_t'(1));
+    wr_over0_r     <= (i_timing.wr > wait_t'(0));
+    wr_over1_r     <= (i_timing.wr > wait_t'(1));
     rtp_m1_over0_r <= (minus_one(i_timing.rtp) > wait_t'(0));
     rtp_m1_over1_r <= (minus_one(i_timing.rtp) > wait_t'(1));
-    wr_m1_over0_r  <= (minus_one(wr_served) > wait_t'(0));
-    wr_m1_over1_r  <= (minus_one(wr_served) > wait_t'(1));
+    wr_m1_over0_r  <= (minus_one(i_timing.wr) > wait_t'(0));
+    wr_m1_over1_r  <= (minus_one(i_timing.wr) > wait_t'(1));
   end
 
   always_ff @(posedge i_clk) begin

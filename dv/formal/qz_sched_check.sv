@@ -70,14 +70,6 @@ module qz_sched_check
     return (a > b) ? a : b;
   endfunction
 
-  // The waits after a WR are served at least to the end of its write data
-  function automatic int unsigned write_floor(input logic [TIMING_W-1:0] value);
-    int unsigned floor;
-    floor = int'(i_timing.wl) + 3;
-    if (floor > 255) floor = 255;
-    return (int'(value) > floor) ? int'(value) : floor;
-  endfunction
-
   // Decode the issued commands
   always_comb begin
     row_valid = i_row_issue.cmd != ROW_NOP;
@@ -98,7 +90,7 @@ module qz_sched_check
     is_rd = i_col_issue.valid && i_col_issue.cmd == COL_RD;
     is_wr = i_col_issue.valid && i_col_issue.cmd == COL_WR;
     ap_pre = max2(max2(ras_r[col_bank], col_pre_r[col_bank]),
-                  WAIT_W'(is_rd ? int'(i_timing.rtp) : write_floor(i_timing.wr)));
+                  WAIT_W'(is_rd ? i_timing.rtp : i_timing.wr));
   end
 
   // Check each command against the countdowns of earlier commands
@@ -315,11 +307,11 @@ module qz_sched_check
         rtrs_rd_r[col_rank] <= late(cd(rtrs_rd_r[col_rank]), int'(i_timing.rtrs));
       end
       if (is_wr) begin
-        col_pre_r[col_bank] <= late(cd(col_pre_r[col_bank]), write_floor(i_timing.wr));
+        col_pre_r[col_bank] <= late(cd(col_pre_r[col_bank]), int'(i_timing.wr));
         wr_s_r[col_rank][i_col_issue.bg] <= late(cd(wr_s_r[col_rank][i_col_issue.bg]), int'(i_timing.ccd_s));
         wr_l_r[col_rank][i_col_issue.bg] <= late(cd(wr_l_r[col_rank][i_col_issue.bg]), int'(i_timing.ccd_l_wr));
-        wtr_s_r[col_rank][i_col_issue.bg] <= late(cd(wtr_s_r[col_rank][i_col_issue.bg]), write_floor(i_timing.wtr_s));
-        wtr_l_r[col_rank][i_col_issue.bg] <= late(cd(wtr_l_r[col_rank][i_col_issue.bg]), write_floor(i_timing.wtr_l));
+        wtr_s_r[col_rank][i_col_issue.bg] <= late(cd(wtr_s_r[col_rank][i_col_issue.bg]), int'(i_timing.wtr_s));
+        wtr_l_r[col_rank][i_col_issue.bg] <= late(cd(wtr_l_r[col_rank][i_col_issue.bg]), int'(i_timing.wtr_l));
         rtrs_wr_r[col_rank] <= late(cd(rtrs_wr_r[col_rank]), int'(i_timing.rtrs));
       end
       if (i_col_issue.valid && i_col_issue.ap) begin
