@@ -182,6 +182,10 @@ module qz_regs
   logic        [      APB_DATA_W-1:0]                      prdata_nxt;
   logic                                                    pslverr_r;
   logic                                                    pslverr_nxt;
+  logic                                                    enable_req_r;
+  logic                                                    enable_req_nxt;
+  logic                                                    write_timings_ok_r;
+  logic                                                    refused;
   logic        [                 1:0]                      log_read_r;
   logic        [                 1:0]                      log_read_nxt;
   logic                                                    enable_r;
@@ -205,7 +209,7 @@ module qz_regs
   logic        [  RH_THRESHOLD_W-1:0]                      rh_threshold_r;
   logic        [     RH_WINDOW_W-1:0]                      rh_window_r;
   logic        [                31:0]                      persist_count_r;
-  logic        [        TIMING_W-1:0]                      t_r               [NUM_T8];
+  logic        [        TIMING_W-1:0]                      t_r                [NUM_T8];
   logic        [          REFI_W-1:0]                      t_refi_r;
   logic        [        TIMING_W-1:0]                      t_pd_r;
   dev_mark_t   [       MAX_MARKS-1:0]                      mark_r;
@@ -263,7 +267,7 @@ module qz_regs
   assign setup = i_apb_psel && !i_apb_penable;
 
   // Commit a write at the end of its access phase unless it was refused
-  assign wr_commit = live_r && i_apb_psel && i_apb_penable && i_apb_pwrite && !pslverr_r;
+  assign wr_commit = live_r && i_apb_psel && i_apb_penable && i_apb_pwrite && !refused;
 
   // Spread the per-rank views over the four byte positions
   always_comb begin
@@ -427,10 +431,12 @@ module qz_regs
   // selected in the access phase instead, from a decode registered here, so
   // that the address never reaches the log entries in one cycle.
   always_comb begin
-    prdata_nxt   = prdata_r;
-    pslverr_nxt  = pslverr_r;
-    log_read_nxt = log_read_r;
+    prdata_nxt     = prdata_r;
+    pslverr_nxt    = pslverr_r;
+    log_read_nxt   = log_read_r;
+    enable_req_nxt = enable_req_r;
     if (setup) begin
+      enable_req_nxt = i_apb_pwrite && (addr == REG_CTRL) && wdata[0] && !enable_r;
       prdata_nxt = (addr_hit && !i_apb_pwrite) ? rd_value : '0;
       log_read_nxt = {
         !i_apb_pwrite && addr == REG_LOG_DATA1, !i_apb_pwrite && addr == REG_LOG_DATA0
@@ -443,15 +449,35 @@ module qz_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r    <= 1'b0;
-      prdata_r  <= '0;
-      pslverr_r <= 1'b0;
+      live_r       <= 1'b0;
+      prdata_r     <= '0;
+      pslverr_r    <= 1'b0;
+      enable_req_r <= 1'b0;
     end else begin
-      live_r    <= 1'b1;
-      prdata_r  <= prdata_nxt;
-      pslverr_r <= pslverr_nxt;
+      live_r       <= 1'b1;
+      prdata_r     <= prdata_nxt;
+      pslverr_r    <= pslverr_nxt;
+      enable_req_r <= enable_req_nxt;
     end
   end
+
+  // Compare the write timings with the write latency
+  // A write that sets CTRL.ENABLE is refused while T_WTR_S, T_WTR_L or T_WR
+  // ends before the JEDEC minimum after the write burst. The compare is a
+  // register, so it lags the timing registers by a cycle. It is read in the
+  // access phase, a cycle after a setup phase that can directly follow the
+  // commit of a timing write, so it always holds the values being enabled.
+  logic [TIMING_W:0] write_latency;
+
+  assign write_latency = (TIMING_W + 1)'(t_r[T_WL]);
+
+  always_ff @(posedge i_clk) begin
+    write_timings_ok_r <= ((TIMING_W + 1)'(t_r[T_WTR_S]) >= write_latency + 3) &&
+        ((TIMING_W + 1)'(t_r[T_WTR_L]) >= write_latency + 6) &&
+        ((TIMING_W + 1)'(t_r[T_WR]) >= write_latency + 13);
+  end
+
+  assign refused = pslverr_r || (enable_req_r && !write_timings_ok_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -464,7 +490,7 @@ module qz_regs
   assign o_apb_pready = live_r;
   assign o_apb_prdata  = prdata_r | (log_read_r[0] ? log_head_data0 : '0) |
       (log_read_r[1] ? log_head_data1 : '0);
-  assign o_apb_pslverr = pslverr_r;
+  assign o_apb_pslverr = refused;
 
   // Control and configuration registers
   always_ff @(posedge i_clk) begin
@@ -780,6 +806,23 @@ module qz_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     setup && i_apb_pwrite && addr_locked && enable_r |=> o_apb_pslverr && !wr_commit)
   else $error("write to a locked register accepted while enabled");
+
+  // An enable is refused, and nothing changes, while the write timings
+  // written before it break their relations to T_WL
+  logic write_timings_ok;
+
+  assign write_timings_ok = (32'(t_r[T_WTR_S]) >= 32'(t_r[T_WL]) + 3) &&
+      (32'(t_r[T_WTR_L]) >= 32'(t_r[T_WL]) + 6) && (32'(t_r[T_WR]) >= 32'(t_r[T_WL]) + 13);
+
+  a_enable_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_apb_psel && i_apb_penable && i_apb_pwrite && (addr == REG_CTRL) && wdata[0] && !enable_r &&
+      !write_timings_ok |-> o_apb_pslverr ##1 !enable_r)
+  else $error("enable accepted with T_WTR_S, T_WTR_L or T_WR below its relation to T_WL");
+
+  a_enabled_timings :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enable_r |-> write_timings_ok)
+  else $error("enabled with T_WTR_S, T_WTR_L or T_WR below its relation to T_WL");
 
   a_unmapped_refused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
