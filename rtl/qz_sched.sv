@@ -567,8 +567,8 @@ module qz_sched
         wr_same = wr_here && (i_wr_col_cand.addr.bg == BG_W'(g));
 
         // Reads wait on reads and writes of the rank and on other-rank traffic
-        // The served T_WTR is at least T_WL + 3, so a write holds back every
-        // read of its rank.
+        // An enabled controller has T_WTR_S and T_WTR_L above T_WL + 2, so a
+        // write holds back every read of its rank.
         rd_hold[r][g] = (ccd_l_block && (rd_same || rmw_same)) ||
             (ccd_s_block && ((rd_here && !rd_same) || (rmw_here && !rmw_same))) || wr_here ||
             (rtrs_block && ((rd_col_pending && !rd_here) || (rmw_col_pending && !rmw_here) ||
@@ -732,16 +732,10 @@ module qz_sched
   logic [NUM_RANKS-1:0][FORCE_WAIT_W-1:0] force_wait_r;
   logic [2:0][FORCE_WAIT_W-1:0] force_part_r;
   logic [FORCE_WAIT_W-1:0] force_bound_r;
-  logic [FORCE_WAIT_W-1:0] write_floor;
-  logic [FORCE_WAIT_W-1:0] wr_served;
-
-  assign write_floor = FORCE_WAIT_W'(i_timing.wl) + FORCE_WAIT_W'(3);
-  assign wr_served = (FORCE_WAIT_W'(i_timing.wr) > write_floor) ? FORCE_WAIT_W'(i_timing.wr) :
-      write_floor;
 
   always_ff @(posedge i_clk) begin
-    force_part_r[0] <= FORCE_WAIT_W'(i_timing.ras) + FORCE_WAIT_W'(i_timing.rtp) + wr_served +
-        FORCE_WAIT_W'(i_timing.rp);
+    force_part_r[0] <= FORCE_WAIT_W'(i_timing.ras) + FORCE_WAIT_W'(i_timing.rtp) +
+        FORCE_WAIT_W'(i_timing.wr) + FORCE_WAIT_W'(i_timing.rp);
     force_part_r[1] <= FORCE_WAIT_W'(i_timing.rc) + FORCE_WAIT_W'(i_timing.rfc) +
         FORCE_WAIT_W'(i_timing.rfcsb) + FORCE_WAIT_W'(i_timing.refsbrd);
     force_part_r[2] <= FORCE_WAIT_W'(i_timing.cpded) + FORCE_WAIT_W'(i_timing.pd) +
@@ -800,24 +794,47 @@ module qz_sched
   ))
   else $error("scheduler started before its derived timing values settled");
 
+  // Run only with the write timings that the enable write checks
+  // The register unit refuses an enable while T_WTR_S, T_WTR_L or T_WR lies
+  // below the end of the write burst plus the JEDEC minimum.
+  logic [TIMING_W+1:0] write_latency;
+  logic write_timings_legal;
+
+  assign write_latency = (TIMING_W + 2)'(i_timing.wl);
+  assign write_timings_legal = ((TIMING_W + 2)'(i_timing.wtr_s) >= write_latency + 3) &&
+      ((TIMING_W + 2)'(i_timing.wtr_l) >= write_latency + 6) &&
+      ((TIMING_W + 2)'(i_timing.wr) >= write_latency + 13);
+
+  a_write_timings :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_running |-> write_timings_legal)
+  else
+    $error(
+        "running with T_WL %0d, T_WTR_S %0d, T_WTR_L %0d, T_WR %0d",
+        i_timing.wl,
+        i_timing.wtr_s,
+        i_timing.wtr_l,
+        i_timing.wr
+    );
+
   // Keep every RD and precharge behind the write data of an earlier WR
   // The ages count cycles from the pick. A row and a column command of one
   // pick reach the PHY in the same cycle, so the ages are PHY distances. An
-  // ACT after a WR to its bank comes after a precharge, which must follow
-  // the write data, and T_RP.
+  // ACT after a WR to its bank comes after a precharge and T_RP.
   localparam int AGE_W = TIMING_W + 2;
 
   logic [NUM_RANKS-1:0][AGE_W-1:0] rank_wr_age_r;
   logic [NUM_BANKS-1:0][AGE_W-1:0] bank_wr_age_r;
-  logic [AGE_W-1:0] data_floor_r;
+  logic [AGE_W-1:0] read_floor_r;
+  logic [AGE_W-1:0] precharge_floor_r;
   logic [AGE_W-1:0] act_floor_r;
   bank_idx_t pick_bank;
   bank_idx_t col_pick_bank;
   logic [NUM_BANKS-1:0] pick_closes;
 
   always_ff @(posedge i_clk) begin
-    data_floor_r <= AGE_W'(i_timing.wl) + AGE_W'(3);
-    act_floor_r  <= AGE_W'(i_timing.wl) + AGE_W'(3) + AGE_W'(i_timing.rp);
+    read_floor_r      <= AGE_W'(i_timing.wl) + AGE_W'(3);
+    precharge_floor_r <= AGE_W'(i_timing.wl) + AGE_W'(13);
+    act_floor_r       <= AGE_W'(i_timing.wl) + AGE_W'(13) + AGE_W'(i_timing.rp);
   end
 
   assign pick_bank = {row_pick.rank, row_pick.bg, row_pick.bank};
@@ -856,10 +873,10 @@ module qz_sched
     end
   end
 
-  a_write_to_read_floor :
+  a_write_to_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_col_issue.valid && (o_col_issue.cmd == COL_RD) |->
-      (rank_wr_age_r[o_col_issue.rank] >= data_floor_r))
+      (rank_wr_age_r[o_col_issue.rank] >= read_floor_r))
   else
     $error(
         "RD to rank %0d %0d cycles after a WR, before its write data",
@@ -867,24 +884,24 @@ module qz_sched
         rank_wr_age_r[o_col_issue.rank]
     );
 
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_write_floor
-    a_write_to_precharge_floor :
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_write_recovery
+    a_write_to_precharge :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        pick_closes[b] |-> (bank_wr_age_r[b] >= data_floor_r))
+        pick_closes[b] |-> (bank_wr_age_r[b] >= precharge_floor_r))
     else
       $error(
-          "precharge of bank %0d %0d cycles after a WR, before its write data", b, bank_wr_age_r[b]
+          "precharge of bank %0d %0d cycles after a WR, within its write recovery",
+          b,
+          bank_wr_age_r[b]
       );
 
-    a_write_to_activate_floor :
+    a_write_to_activate :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         (row_pick.cmd == ROW_ACT) && (pick_bank == bank_idx_t'(b)) |->
         (bank_wr_age_r[b] >= act_floor_r))
     else
       $error(
-          "ACT to bank %0d %0d cycles after a WR, before its precharge could follow",
-          b,
-          bank_wr_age_r[b]
+          "ACT to bank %0d %0d cycles after a WR, within its write recovery", b, bank_wr_age_r[b]
       );
   end
 
