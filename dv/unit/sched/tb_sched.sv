@@ -255,7 +255,7 @@ module tb_sched;
     int caps;
     bit rank0_only;
     bit row_floor;
-    int write_floor;
+    int write_least;
     int act_ranks;
   } test_t;
 
@@ -414,9 +414,10 @@ module tb_sched;
   chk_bank_t cb[NUM_BANK_IDX];
   chk_rank_t cr[NUM_RANKS];
 
-  // Commands placed exactly at a write-data floor that is above its register
-  int floor_rd_exact;
-  int floor_pre_exact;
+  // RDs exactly T_WTR_L after a WR of their bank group, and precharges
+  // exactly T_WR after a WR to their bank
+  int wtr_rd_exact;
+  int wr_pre_exact;
 
   // Rank states of the cycle before, which power control reports
   bit prev_started;
@@ -495,19 +496,6 @@ module tb_sched;
     need("tXP", d, cr[r].t_pdx, int'(timing.xp), 1'b0, is_col);
   endtask
 
-  // The waits after a WR end no earlier than its write data, which leaves
-  // T_WL and T_WL + 1 cycles after it
-  function automatic int write_floor(input int value);
-    int floor;
-    floor = int'(timing.wl) + 3;
-    if (floor > 255) floor = 255;
-    return (value > floor) ? value : floor;
-  endfunction
-
-  function automatic int served_wr();
-    return write_floor(int'(timing.wr));
-  endfunction
-
   // The tracker counts one ACT per rank every two cycles
   function automatic int rrd_floor(input int value);
     return (value < 2) ? 2 : value;
@@ -545,10 +533,8 @@ module tb_sched;
     if (cb[b].open) begin
       need({kind, " tRAS"}, d, cb[b].t_act, int'(timing.ras), 1'b0, 1'b0);
       need({kind, " tRTP"}, d, cb[b].t_rd, int'(timing.rtp), 1'b1, 1'b0);
-      need({kind, " tWR"}, d, cb[b].t_wr, served_wr(), 1'b1, 1'b0);
-      if (served_wr() > int'(timing.wr) && d - cb[b].t_wr == min_clocks(served_wr(), 1'b1, 1'b0)) begin
-        floor_pre_exact++;
-      end
+      need({kind, " tWR"}, d, cb[b].t_wr, int'(timing.wr), 1'b1, 1'b0);
+      if (d - cb[b].t_wr == min_clocks(int'(timing.wr), 1'b1, 1'b0)) wr_pre_exact++;
       cb[b].open  = 1'b0;
       cb[b].t_pre = d;
     end else if (cb[b].ap_until >= d) begin
@@ -747,10 +733,9 @@ module tb_sched;
         need((h == g) ? "tCCD_L" : "tCCD_S", d, cr[r].t_rd_bg[h],
              ((h == g) ? int'(timing.ccd_l) : int'(timing.ccd_s)), 1'b1, 1'b1);
         need((h == g) ? "tWTR_L" : "tWTR_S", d, cr[r].t_wr_bg[h],
-             write_floor((h == g) ? int'(timing.wtr_l) : int'(timing.wtr_s)), 1'b1, 1'b1);
-        if (write_floor(int'(timing.wtr_l)) > int'(timing.wtr_l) && h == g &&
-            d - cr[r].t_wr_bg[h] == min_clocks(write_floor(int'(timing.wtr_l)), 1'b1, 1'b1)) begin
-          floor_rd_exact++;
+             ((h == g) ? int'(timing.wtr_l) : int'(timing.wtr_s)), 1'b1, 1'b1);
+        if (h == g && d - cr[r].t_wr_bg[h] == min_clocks(int'(timing.wtr_l), 1'b1, 1'b1)) begin
+          wtr_rd_exact++;
         end
       end
       for (int q = 0; q < NUM_RANKS; q++) begin
@@ -787,12 +772,12 @@ module tb_sched;
           pre_cycle = cb[b].t_act / 4 + longint'(timing.ras);
         end
       end else begin
-        pre_cycle = c + longint'(served_wr());
+        pre_cycle = c + longint'(int'(timing.wr));
       end
       p = 4 * pre_cycle;
       ap_legal = (p - cb[b].t_act >= min_clocks(int'(timing.ras), 1'b0, 1'b0)) &&
           (p - cb[b].t_rd >= min_clocks(int'(timing.rtp), 1'b1, 1'b0)) &&
-          (p - cb[b].t_wr >= min_clocks(served_wr(), 1'b1, 1'b0));
+          (p - cb[b].t_wr >= min_clocks(int'(timing.wr), 1'b1, 1'b0));
 
       // Close the row exactly when no other queued request hits it
       // A held bank stays as its owner left it
@@ -805,7 +790,7 @@ module tb_sched;
       if (ci.ap) begin
         need("auto-precharge tRAS", p, cb[b].t_act, int'(timing.ras), 1'b0, 1'b0);
         need("auto-precharge tRTP", p, cb[b].t_rd, int'(timing.rtp), 1'b1, 1'b0);
-        need("auto-precharge tWR", p, cb[b].t_wr, served_wr(), 1'b1, 1'b0);
+        need("auto-precharge tWR", p, cb[b].t_wr, int'(timing.wr), 1'b1, 1'b0);
         cb[b].open = 1'b0;
         cb[b].t_pre = p;
         cb[b].ap_until = p;
@@ -1575,7 +1560,7 @@ module tb_sched;
         fail($sformatf("tRCD count of bank %0d is %0b %0d cycles after its ACT, wanted %0b",
                        b, dut_col_idle[b], cycle - act_pick[b], want_col));
       end
-      ap_window = longint'(timing.ras) + longint'(timing.rtp) + longint'(served_wr()) +
+      ap_window = longint'(timing.ras) + longint'(timing.rtp) + longint'(int'(timing.wr)) +
           longint'(timing.rp) + 2;
       if (cycle - ap_pick[b] > ap_window) begin
         counter_checks++;
@@ -1583,7 +1568,7 @@ module tb_sched;
             cycle - pre_pick[b] >= longint'(timing.rp) &&
             cycle - refsb_pick[b] >= longint'(timing.rfcsb);
         want_pre = cycle - act_pick[b] >= longint'(timing.ras) &&
-            cycle - rd_pick[b] >= longint'(timing.rtp) && cycle - wr_pick[b] >= longint'(served_wr());
+            cycle - rd_pick[b] >= longint'(timing.rtp) && cycle - wr_pick[b] >= longint'(int'(timing.wr));
         if (u_dut.u_bank_timing.act_idle[b] !== want_act) begin
           fail($sformatf("ACT wait of bank %0d is idle %0b, wanted %0b (ACT %0d, PRE %0d, REFsb %0d cycles ago)",
                          b, u_dut.u_bank_timing.act_idle[b], want_act, cycle - act_pick[b],
@@ -2039,20 +2024,24 @@ module tb_sched;
       timing.cksre   = TIMING_W'(rand_range(0, 2));
       timing.cpded   = TIMING_W'(rand_range(0, 2));
     end
-    // Write-to-read and write recovery below the end of the write data: the
-    // set of a known corruption, then sets drawn under T_WL + 3
-    if (test.write_floor == 1) begin
+    // Write-to-read and write recovery at the least that the enable allows,
+    // with a long write latency and then with one drawn
+    if (test.write_least == 1) begin
       reference_timing();
-      timing.wl    = 8'd13;
-      timing.wtr_l = 8'd11;
-      timing.wtr_s = 8'd9;
-      timing.wr    = 8'd12;
-    end else if (test.write_floor == 2) begin
-      timing.wl    = TIMING_W'(rand_range(8, 16));
-      timing.wtr_l = TIMING_W'(rand_range(0, int'(timing.wl) + 2));
-      timing.wtr_s = TIMING_W'(rand_range(0, int'(timing.wtr_l)));
-      timing.wr    = TIMING_W'(rand_range(0, int'(timing.wl) + 2));
+      timing.wl = 8'd13;
+    end else if (test.write_least == 2) begin
+      timing.wl = TIMING_W'(rand_range(4, 16));
     end
+    if (test.write_least != 0) begin
+      timing.wtr_s = '0;
+      timing.wtr_l = '0;
+      timing.wr    = '0;
+    end
+
+    // Raise the write timings to the relations that the enable write checks
+    if (int'(timing.wtr_s) < int'(timing.wl) + 3) timing.wtr_s = timing.wl + 8'd3;
+    if (int'(timing.wtr_l) < int'(timing.wl) + 6) timing.wtr_l = timing.wl + 8'd6;
+    if (int'(timing.wr) < int'(timing.wl) + 13) timing.wr = timing.wl + 8'd13;
     if (test.act_spacing) begin
       timing.rrd_s = TIMING_W'(rand_range(0, 1));
       timing.rrd_l = TIMING_W'(rand_range(0, 1));
@@ -2061,17 +2050,17 @@ module tb_sched;
     end
 
     // Leave room in each interval for a forced refresh of both ranks
-    worst = int'(timing.ras) + int'(timing.rtp) + served_wr() + int'(timing.rp) +
+    worst = int'(timing.ras) + int'(timing.rtp) + int'(timing.wr) + int'(timing.rp) +
         int'(timing.rc) + int'(timing.rfc) + 8;
-    sb_worst = 4 * (int'(timing.ras) + int'(timing.rtp) + served_wr() + int'(timing.rp) +
+    sb_worst = 4 * (int'(timing.ras) + int'(timing.rtp) + int'(timing.wr) + int'(timing.rp) +
                     int'(timing.rfcsb) + int'(timing.refsbrd) + 8) + int'(timing.rc) +
         int'(timing.rfc);
-    step_bound = NUM_RANKS * (int'(timing.ras) + int'(timing.rtp) + served_wr() +
+    step_bound = NUM_RANKS * (int'(timing.ras) + int'(timing.rtp) + int'(timing.wr) +
                               int'(timing.rp) + int'(timing.rc) + int'(timing.rfc) +
                               int'(timing.rfcsb) + int'(timing.refsbrd) + int'(timing.cpded) +
                               int'(timing.pd) + int'(timing.xp) + 8) + 16;
     pd_wake_bound = int'(timing.cpded) + int'(timing.pd) + 16;
-    sr_bound = NUM_RANKS * (int'(timing.ras) + int'(timing.rtp) + served_wr() +
+    sr_bound = NUM_RANKS * (int'(timing.ras) + int'(timing.rtp) + int'(timing.wr) +
                             int'(timing.rp) + int'(timing.rfc) + int'(timing.rfcsb) +
                             int'(timing.refsbrd) + int'(timing.cpded) + int'(timing.pd) +
                             int'(timing.xp) + int'(timing.xs) + 16) + int'(timing.cksre) + 16;
@@ -2177,8 +2166,8 @@ module tb_sched;
     chk_reset(test.resume);
     reset_picks();
     cmd_seen = 1'b0;
-    floor_rd_exact = 0;
-    floor_pre_exact = 0;
+    wtr_rd_exact = 0;
+    wr_pre_exact = 0;
     rd_col_nxt = '0;
     rd_row_nxt = '0;
     wr_col_nxt = '0;
@@ -2339,16 +2328,16 @@ module tb_sched;
              jobs_done, pullins, pullins_early, PULLIN_WATCH, power_downs);
     $display("  %0d row picks checked against the mask, %0d bank counter checks", mask_checks,
              counter_checks);
-    $display("  %0d RDs and %0d precharges exactly at a write-data floor above the register",
-             floor_rd_exact, floor_pre_exact);
+    $display("  %0d RDs exactly T_WTR_L after a WR, %0d precharges exactly T_WR after one",
+             wtr_rd_exact, wr_pre_exact);
     $display("  %0d ACTs a cycle after an ACT of the other rank, %0d two cycles after one of their own",
              cross_rank_acts, same_rank_act_gaps);
     if (test.act_ranks == 2 && cross_rank_acts == 0) begin
       fail("no ACTs of the two ranks in consecutive cycles");
     end
     if (test.act_ranks != 0 && same_rank_act_gaps == 0) fail("no ACTs of one rank two cycles apart");
-    if (test.write_floor != 0 && (floor_rd_exact == 0 || floor_pre_exact == 0)) begin
-      fail("no RD or no precharge met the write-data floor exactly");
+    if (test.write_least != 0 && (wtr_rd_exact == 0 || wr_pre_exact == 0)) begin
+      fail("no RD met T_WTR_L or no precharge met T_WR exactly");
     end
     active = 1'b0;
     if (errors == 0) begin
@@ -2393,7 +2382,7 @@ module tb_sched;
     t.caps = 0;
     t.rank0_only = 1'b0;
     t.row_floor = 1'b0;
-    t.write_floor = 0;
+    t.write_least = 0;
     t.act_ranks = 0;
     return t;
   endfunction
@@ -2549,17 +2538,16 @@ module tb_sched;
     tests[28].one_bank = 1'b1;
     tests[28].aux_rate = 10;
 
-    // A WR followed by a RD of its bank group and by a precharge of its bank
-    // with T_WTR_L and T_WR below T_WL + 3, where only the floor keeps the
-    // RD and the precharge behind the write data
-    tests[29] = make_test("write_floor_one_bank", 32'h0f1c_0001, 0, 1'b0, 1'b0, 1'b0, 60, 60, 50,
+    // A WR followed by a RD of its bank group and by a precharge of its bank,
+    // with T_WTR_S, T_WTR_L and T_WR at the least that the enable allows
+    tests[29] = make_test("write_least_one_bank", 32'h0f1c_0001, 0, 1'b0, 1'b0, 1'b0, 60, 60, 50,
                           20000);
-    tests[29].write_floor = 1;
+    tests[29].write_least = 1;
     tests[29].one_bank = 1'b1;
     tests[29].urgent_pre_any = 1'b1;
-    tests[30] = make_test("write_floor_drawn", 32'h0f1c_0002, 0, 1'b1, 1'b0, 1'b0, 60, 60, 40,
+    tests[30] = make_test("write_least_drawn", 32'h0f1c_0002, 0, 1'b1, 1'b0, 1'b0, 60, 60, 40,
                           30000);
-    tests[30].write_floor = 2;
+    tests[30].write_least = 2;
     tests[30].aux_rate = 10;
 
     // ACTs as close as the timings allow. With traffic on both ranks the
