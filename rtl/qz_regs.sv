@@ -184,7 +184,7 @@ module qz_regs
   logic                                                    pslverr_nxt;
   logic                                                    enable_req_r;
   logic                                                    enable_req_nxt;
-  logic                                                    write_timings_ok_r;
+  logic                                                    timings_ok_r;
   logic                                                    refused;
   logic        [                 1:0]                      log_read_r;
   logic        [                 1:0]                      log_read_nxt;
@@ -209,7 +209,7 @@ module qz_regs
   logic        [  RH_THRESHOLD_W-1:0]                      rh_threshold_r;
   logic        [     RH_WINDOW_W-1:0]                      rh_window_r;
   logic        [                31:0]                      persist_count_r;
-  logic        [        TIMING_W-1:0]                      t_r                [NUM_T8];
+  logic        [        TIMING_W-1:0]                      t_r               [NUM_T8];
   logic        [          REFI_W-1:0]                      t_refi_r;
   logic        [        TIMING_W-1:0]                      t_pd_r;
   dev_mark_t   [       MAX_MARKS-1:0]                      mark_r;
@@ -431,12 +431,10 @@ module qz_regs
   // selected in the access phase instead, from a decode registered here, so
   // that the address never reaches the log entries in one cycle.
   always_comb begin
-    prdata_nxt     = prdata_r;
-    pslverr_nxt    = pslverr_r;
-    log_read_nxt   = log_read_r;
-    enable_req_nxt = enable_req_r;
+    prdata_nxt   = prdata_r;
+    pslverr_nxt  = pslverr_r;
+    log_read_nxt = log_read_r;
     if (setup) begin
-      enable_req_nxt = i_apb_pwrite && (addr == REG_CTRL) && wdata[0] && !enable_r;
       prdata_nxt = (addr_hit && !i_apb_pwrite) ? rd_value : '0;
       log_read_nxt = {
         !i_apb_pwrite && addr == REG_LOG_DATA1, !i_apb_pwrite && addr == REG_LOG_DATA0
@@ -449,14 +447,24 @@ module qz_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      live_r       <= 1'b0;
-      prdata_r     <= '0;
-      pslverr_r    <= 1'b0;
+      live_r    <= 1'b0;
+      prdata_r  <= '0;
+      pslverr_r <= 1'b0;
+    end else begin
+      live_r    <= 1'b1;
+      prdata_r  <= prdata_nxt;
+      pslverr_r <= pslverr_nxt;
+    end
+  end
+
+  // Mark in the setup phase a write that sets CTRL.ENABLE
+  assign enable_req_nxt = setup ? (i_apb_pwrite && (addr == REG_CTRL) && wdata[0] && !enable_r) :
+      enable_req_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       enable_req_r <= 1'b0;
     end else begin
-      live_r       <= 1'b1;
-      prdata_r     <= prdata_nxt;
-      pslverr_r    <= pslverr_nxt;
       enable_req_r <= enable_req_nxt;
     end
   end
@@ -472,12 +480,12 @@ module qz_regs
   assign write_latency = (TIMING_W + 1)'(t_r[T_WL]);
 
   always_ff @(posedge i_clk) begin
-    write_timings_ok_r <= ((TIMING_W + 1)'(t_r[T_WTR_S]) >= write_latency + 3) &&
+    timings_ok_r <= ((TIMING_W + 1)'(t_r[T_WTR_S]) >= write_latency + 3) &&
         ((TIMING_W + 1)'(t_r[T_WTR_L]) >= write_latency + 6) &&
         ((TIMING_W + 1)'(t_r[T_WR]) >= write_latency + 13);
   end
 
-  assign refused = pslverr_r || (enable_req_r && !write_timings_ok_r);
+  assign refused = pslverr_r || (enable_req_r && !timings_ok_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
