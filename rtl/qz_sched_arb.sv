@@ -317,39 +317,48 @@ module qz_sched_arb
     end
   end
 
-  // Follow the ACTs of other requesters that the tracker is still counting
-  // The tracker holds the bank of such an ACT from the cycle after its
-  // broadcast until its verdict, four cycles, to keep further ACTs off it. It
-  // has opened no row there, so a column command to the bank may still carry
-  // auto-precharge. Without this the read of an ACT at the reference T_RCD
-  // would always lose it.
-  localparam int COUNT_CYCLES = 4;
+  // Keep the banks of the last ACTs
+  // One shift register serves two uses. The tracker holds the bank of another
+  // requester's ACT from the cycle after its broadcast until its verdict,
+  // four cycles, to keep further ACTs off it. It has opened no row there, so
+  // a column command to the bank may still carry auto-precharge, and without
+  // this the read of an ACT at the reference T_RCD would always lose it. The
+  // queues see new row hits only through the registered bank_has_hit, so a
+  // host precharge of a bank is also held off for three cycles after its ACT,
+  // or it would close the row before its hits show.
+  localparam int RECENT_CYCLES = 4;
 
-  logic [COUNT_CYCLES-1:0] count_valid_r;
-  bank_idx_t [COUNT_CYCLES-1:0] count_bank_r;
+  logic [RECENT_CYCLES-1:0] recent_act_r;
+  logic [RECENT_CYCLES-1:0] recent_other_r;
+  bank_idx_t [RECENT_CYCLES-1:0] recent_bank_r;
   logic [NUM_BANK_IDX-1:0] counting;
+  logic [NUM_BANK_IDX-1:0] fresh;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      count_valid_r <= '0;
+      recent_act_r   <= '0;
+      recent_other_r <= '0;
     end else begin
-      count_valid_r <= {
-        count_valid_r[COUNT_CYCLES-2:0], (i_row_issue_r.cmd == ROW_ACT) && !i_rh_taken
-      };
+      recent_act_r   <= {recent_act_r[RECENT_CYCLES-2:0], (i_row_issue_r.cmd == ROW_ACT)};
+      recent_other_r <= {recent_other_r[RECENT_CYCLES-2:0], !i_rh_taken};
     end
   end
 
   always_ff @(posedge i_clk) begin
-    count_bank_r <= {
-      count_bank_r[COUNT_CYCLES-2:0], {i_row_issue_r.rank, i_row_issue_r.bg, i_row_issue_r.bank}
+    recent_bank_r <= {
+      recent_bank_r[RECENT_CYCLES-2:0], {i_row_issue_r.rank, i_row_issue_r.bg, i_row_issue_r.bank}
     };
   end
 
   always_comb begin
     counting = '0;
-    for (int k = 0; k < COUNT_CYCLES; k++) begin
-      if (count_valid_r[k]) begin
-        counting[count_bank_r[k]] = 1'b1;
+    fresh = '0;
+    for (int k = 0; k < RECENT_CYCLES; k++) begin
+      if (recent_act_r[k] && recent_other_r[k]) begin
+        counting[recent_bank_r[k]] = 1'b1;
+      end
+      if (recent_act_r[k] && (k < FRESH_CYCLES)) begin
+        fresh[recent_bank_r[k]] = 1'b1;
       end
     end
   end
@@ -483,36 +492,6 @@ module qz_sched_arb
           (o_wr_col_take && (i_wr_col_cand.addr.rank == RANK_W'(r))) ||
           (o_rec_col_take && (i_rec_col.addr.rank == RANK_W'(r))) ||
           (o_scrub_col_take && (i_scrub_col.addr.rank == RANK_W'(r)));
-    end
-  end
-
-  // Hold off host precharges of a bank for a few cycles after its ACT
-  // The queues see new row hits only through the registered bank_has_hit, so a
-  // precharge picked just after an ACT would close the row before its hits show.
-  logic [FRESH_CYCLES-1:0] fresh_valid_r;
-  bank_idx_t [FRESH_CYCLES-1:0] fresh_bank_r;
-  logic [NUM_BANK_IDX-1:0] fresh;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fresh_valid_r <= '0;
-    end else begin
-      fresh_valid_r <= {fresh_valid_r[FRESH_CYCLES-2:0], (i_row_issue_r.cmd == ROW_ACT)};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    fresh_bank_r <= {
-      fresh_bank_r[FRESH_CYCLES-2:0], {i_row_issue_r.rank, i_row_issue_r.bg, i_row_issue_r.bank}
-    };
-  end
-
-  always_comb begin
-    fresh = '0;
-    for (int k = 0; k < FRESH_CYCLES; k++) begin
-      if (fresh_valid_r[k]) begin
-        fresh[fresh_bank_r[k]] = 1'b1;
-      end
     end
   end
 
