@@ -798,8 +798,6 @@ bits, so a word is 272 bits. The pipeline of one ACT is:
 An ACT every two cycles per rank keeps the read of one ACT out of the write
 cycle of the previous one. Two ACTs to one counter two cycles apart see each
 other because the write of ``t + 2`` precedes the read of ``t + 3``. The
-free places of the trigger queue are counted less the ACTs between ``t`` and
-``t + 4``, whose verdicts are still pending. The
 ACT-block bit of a bank is set from the ACT until its verdict at ``t + 4``,
 and from a trigger until its neighbor refresh ends. After reset the tables
 are cleared by writing the 2,048 words, and ``o_ready`` holds the scheduler
@@ -817,10 +815,47 @@ cycle without a lookup of that rank. The bank is held until then.
 The window counter starts when reset ends, and an ACT at ``t`` is counted in
 the epoch of ``t + 2``. The sweep requests of a verdict are registered and
 join the pending list one cycle later, so the eviction choice and the list
-update fall in separate cycles. The free places of the trigger queue count the running
-trigger until its last PRE. The tracker tells its own sweep ACTs from the
+update fall in separate cycles. The tracker tells its own sweep ACTs from the
 take, which comes with the broadcast of the ACT, so a tracker ACT is never
 issued without its take.
+
+Mitigation-only flag
+~~~~~~~~~~~~~~~~~~~~
+
+The trigger queue holds eight triggers. Its used places are the queued
+triggers, the running one included until its last PRE, and the ACTs in
+stages ``t + 1`` to ``t + 4`` of the count pipeline, whose verdicts are still
+pending. ``o_mitig_only`` stops the ACTs of every requester but the tracker
+in the cycle of their pick. It is asserted in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Used places
+     - ``row_bcast`` in the same cycle
+   * - 4 or more
+     - any command or none
+   * - exactly 3
+     - a counted ACT, that is an ACT of any requester but the sweep
+
+The scheduler picks an ACT in the cycle before its broadcast, and the ACT in
+``row_bcast`` enters the count pipeline a cycle after the broadcast. The
+second case counts it as a possible trigger already in its broadcast cycle.
+Without it, an ACT of another rank could be picked while the queue shows
+three used places and the ACT of the cycle before is still in ``row_bcast``.
+Both would be counted, and a running neighbor refresh would find three free
+places for its four ACTs. A trigger of its last ACT would then find the queue
+full and turn into a sweep. With both cases, every ACT of another requester
+enters the count pipeline with at most three places used before it.
+
+Both terms are decoded from registers: the broadcast from ``row_issue_r`` and
+the tracker's own row take, and the used places from the queue count and the
+valid bits of the count pipeline. The flag is therefore still formed in a
+few gates after registers and reaches the scheduler early in the cycle.
+
+Two assertions in ``qz_rh`` check the flag at the broadcast of an ACT of
+another requester. The flag was low in the cycle before (the pick cycle),
+and the used places, before the ACT is counted, are at most three.
 
 Power control and ADR
 ---------------------
