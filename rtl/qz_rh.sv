@@ -142,6 +142,7 @@ module qz_rh
       .i_evict_row        (evict_row),
       .i_pending          (pending),
       .i_pending_count    (pending_count),
+      .i_bcast_act        (act_valid),
       .i_bank_state       (i_bank_state),
       .o_rh_row           (o_rh_row),
       .i_rh_row_take      (i_rh_row_take),
@@ -171,24 +172,36 @@ module qz_rh
 
   assign bcast_bank = NUM_BANK_IDX'(1) << {i_row_bcast.rank, i_row_bcast.bg, i_row_bcast.bank};
 
+  // Only the command and the address fields of a request are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic matches_request(input row_issue_t bcast, input aux_row_t request);
+    return request.valid && bcast.cmd == request.cmd && bcast.rank == request.addr.rank &&
+        bcast.bg == request.addr.bg && bcast.bank == request.addr.bank &&
+        (request.cmd != ROW_ACT || bcast.row == request.addr.row);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Check each broadcast against the outputs of its pick, a cycle earlier
   a_take_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rh_row_take |-> i_row_bcast_valid && i_row_bcast.cmd == o_rh_row.cmd &&
-      i_row_bcast.rank == o_rh_row.addr.rank && i_row_bcast.bg == o_rh_row.addr.bg &&
-      i_row_bcast.bank == o_rh_row.addr.bank &&
-      (o_rh_row.cmd != ROW_ACT || i_row_bcast.row == o_rh_row.addr.row))
+      i_rh_row_take |-> i_row_bcast_valid && matches_request(
+      i_row_bcast, $past(o_rh_row)
+  ))
   else $error("issued command differs from the tracker request it takes");
 
   a_held_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_row_bcast_valid && !i_rh_row_take &&
       (i_row_bcast.cmd == ROW_ACT || i_row_bcast.cmd == ROW_PRE) |->
-      (bcast_bank & o_act_block) == '0)
+      (bcast_bank & $past(
+      o_act_block
+  )) == '0)
   else $error("ACT or PRE of another requester to a held bank");
 
   a_mitig_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mitig_only && i_row_bcast_valid && i_row_bcast.cmd == ROW_ACT |-> i_rh_row_take)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      o_mitig_only
+  ) && i_row_bcast_valid && i_row_bcast.cmd == ROW_ACT |-> i_rh_row_take)
   else $error("ACT of another requester while only mitigation ACTs may issue");
 `endif
 

@@ -21,6 +21,7 @@ module qz_rh_mitig
     // ACTs waiting for their verdict
     input  logic        [    NUM_BANK_IDX-1:0] i_pending,
     input  logic        [                 2:0] i_pending_count,
+    input  logic                               i_bcast_act,
     // Row requests
     input  bank_state_t [    NUM_BANK_IDX-1:0] i_bank_state,
     output aux_row_t                           o_rh_row,
@@ -580,12 +581,18 @@ module qz_rh_mitig
   assign o_sweep_act = i_rh_row_take && sweep_owns_r && (rh_row_r.cmd == ROW_ACT);
 
   // Held banks and queue pressure
-  logic [TRIGGER_CNT_W:0] used_places;
+  // The counted ACT in the broadcast reaches the pipeline only in the next
+  // cycle, while the scheduler may already pick an ACT of another rank. It
+  // takes a place here, so the queue keeps room for a neighbor refresh.
+  localparam int PLACES_W = TRIGGER_CNT_W + 1;
+  localparam logic [PLACES_W-1:0] PLACES_LIMIT = PLACES_W'(QUEUE_DEPTH - MIN_FREE);
 
-  assign used_places = {1'b0, count_r} + (TRIGGER_CNT_W + 1)'(i_pending_count);
+  logic [PLACES_W-1:0] used_places;
+
+  assign used_places = {1'b0, count_r} + PLACES_W'(i_pending_count);
   assign o_sweep_banks = sweep_pending_r | running_bit;
   assign o_act_block = i_pending | queue_banks | o_sweep_banks;
-  assign o_mitig_only = (used_places > (TRIGGER_CNT_W + 1)'(QUEUE_DEPTH - MIN_FREE));
+  assign o_mitig_only = (used_places > PLACES_LIMIT) || (i_bcast_act && used_places == PLACES_LIMIT);
   assign o_idle = (count_r == '0) && (i_pending_count == '0) && (sweep_state_r == SW_IDLE) &&
       (sweep_count_r == '0) && !evict_valid_r && !convert_valid_r;
   assign o_sweep_active = (sweep_state_r != SW_IDLE) || (sweep_count_r != '0) || evict_valid_r ||
@@ -632,6 +639,14 @@ module qz_rh_mitig
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(sweep_count_r) + 32'(evict_push) + 32'(convert_push) <= SWEEP_DEPTH)
   else $error("sweep list overflow");
+
+  a_act_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bcast_act && !i_rh_row_take |-> used_places <= PLACES_LIMIT)
+  else
+    $error(
+        "ACT of another requester counted with %0d places of the trigger queue used", used_places
+    );
 
   a_take_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rh_row_take |-> rh_row_r.valid)
