@@ -819,6 +819,13 @@ update fall in separate cycles. The tracker tells its own sweep ACTs from the
 take, which comes with the broadcast of the ACT, so a tracker ACT is never
 issued without its take.
 
+The take in ``t + 1`` refers to the request shown in the pick cycle ``t``.
+The registered request is formed again in ``t + 1`` and can pass there from
+the sweep to a starting neighbor refresh, which comes first, or back. The
+tracker therefore keeps the owner and the command of the request of the cycle
+before in ``picked_sweep_r`` and ``picked_act_r`` and applies a take to them,
+not to the request it shows in the take's cycle.
+
 Mitigation-only flag
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -853,9 +860,10 @@ the tracker's own row take, and the used places from the queue count and the
 valid bits of the count pipeline. The flag is therefore still formed in a
 few gates after registers and reaches the scheduler early in the cycle.
 
-Two assertions in ``qz_rh`` check the flag at the broadcast of an ACT of
-another requester. The flag was low in the cycle before (the pick cycle),
-and the used places, before the ACT is counted, are at most three.
+Two assertions check the flag at the broadcast of an ACT of another
+requester: ``a_mitig_only`` in ``qz_rh`` that the flag was low in the cycle
+before (the pick cycle), and ``a_act_room`` in ``qz_rh_mitig`` that at most
+three places are used before the ACT is counted.
 
 Power control and ADR
 ---------------------

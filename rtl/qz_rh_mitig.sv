@@ -75,6 +75,12 @@ module qz_rh_mitig
   // Owner of the registered request
   logic sweep_owns_r;
 
+  // Owner and command of the request shown in the cycle before. A take
+  // refers to that request, while the registered one may already have
+  // passed from the sweep to a neighbor refresh or back.
+  logic picked_sweep_r;
+  logic picked_act_r;
+
   // Trigger queue
   target_t [QUEUE_DEPTH-1:0] queue_r;
   logic [QUEUE_DEPTH-1:0] queue_valid_r;
@@ -220,7 +226,7 @@ module qz_rh_mitig
   end
 
   assign mit_bank_open = i_bank_state[{head.rank, head.bank}].open;
-  assign mit_take = i_rh_row_take && !sweep_owns_r;
+  assign mit_take = i_rh_row_take && !picked_sweep_r;
 
   always_comb begin
     mit_state_nxt = mit_state_r;
@@ -264,7 +270,7 @@ module qz_rh_mitig
             pop = 1'b1;
             mit_state_nxt = MIT_IDLE;
           end
-        end else if (mit_take && o_rh_row.cmd == ROW_ACT) begin
+        end else if (mit_take && picked_act_r) begin
           mit_act_done_nxt = 1'b1;
         end
       end
@@ -462,7 +468,7 @@ module qz_rh_mitig
       !queue_banks[{sweep_head.rank, sweep_head.bank}] && !i_pending[{sweep_head.rank, sweep_head.bank}];
   assign sweep_pop = sweep_start;
   assign sweep_bank_open = i_bank_state[{sweep_rank_r, sweep_bank_r}].open;
-  assign sweep_take = i_rh_row_take && sweep_owns_r;
+  assign sweep_take = i_rh_row_take && picked_sweep_r;
 
   always_comb begin
     sweep_state_nxt = sweep_state_r;
@@ -485,7 +491,7 @@ module qz_rh_mitig
           if (sweep_row_r == '1) begin
             sweep_state_nxt = SW_COUNT_CLEAR;
           end
-        end else if (sweep_take && o_rh_row.cmd == ROW_ACT) begin
+        end else if (sweep_take && picked_act_r) begin
           sweep_act_done_nxt = 1'b1;
         end
       end
@@ -577,8 +583,20 @@ module qz_rh_mitig
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      picked_sweep_r <= 1'b0;
+    end else begin
+      picked_sweep_r <= sweep_owns_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    picked_act_r <= (rh_row_r.cmd == ROW_ACT);
+  end
+
   assign o_rh_row = rh_row_r;
-  assign o_sweep_act = i_rh_row_take && sweep_owns_r && (rh_row_r.cmd == ROW_ACT);
+  assign o_sweep_act = sweep_take && picked_act_r;
 
   // Held banks and queue pressure
   // The counted ACT in the broadcast reaches the pipeline only in the next
