@@ -17,6 +17,7 @@ extern "C" {
 #define ROWS 65536
 #define TABLE_ENTRIES 16
 #define QUEUE_DEPTH 8
+#define MIN_FREE 5
 #define REMAP_ENTRIES 16
 #define COUNT_MAX 65535u
 #define PENDING_SLOTS 4
@@ -288,7 +289,7 @@ static void enqueue(int rank, int bank, int row) {
   }
 }
 
-/* A counted ACT issued at cycle t */
+/* A counted ACT broadcast at cycle t, a cycle after its pick */
 void rhm_act(int rank, int bank, int row, long long cycle) {
   act_t *a = &pending[cycle % PENDING_SLOTS];
   a->valid = 1;
@@ -299,7 +300,7 @@ void rhm_act(int rank, int bank, int row, long long cycle) {
   a->cycle = cycle;
 }
 
-/* Verdict of the ACT issued four cycles before; returns its estimate or -1 */
+/* Verdict of the ACT broadcast four cycles before; returns its estimate or -1 */
 static int judge(long long cycle, int *trigger) {
   act_t *a = &pending[(cycle - 4) % PENDING_SLOTS];
   int epoch;
@@ -403,6 +404,23 @@ int rhm_verdict(long long cycle, int *trigger) {
 }
 
 int rhm_queue_count(void) { return queue_count; }
+
+int rhm_pending_count(long long cycle);
+
+/* Only mitigation ACTs may be picked in cycle c: fewer than MIN_FREE places
+   are free once the ACTs of cycles c - 4 to c - 1 are counted, or exactly
+   MIN_FREE and a counted ACT is broadcast in c, which the pipeline takes in
+   only in c + 1 */
+int rhm_mitig_only(long long cycle, int bcast_counted) {
+  int used = queue_count + rhm_pending_count(cycle);
+  return used > QUEUE_DEPTH - MIN_FREE || (bcast_counted && used == QUEUE_DEPTH - MIN_FREE);
+}
+
+/* A tracker ACT is counted when it is a step of the oldest trigger's neighbor
+   refresh, and not when it belongs to the sweep */
+int rhm_tracker_counted(int rank, int bank) {
+  return queue_count != 0 && queue[0].rank == rank && queue[0].bank == bank;
+}
 
 /* Banks that must be held in cycle c, as {rank, bank} bits */
 static void add_bank(uint32_t *mask, int rank, int bank) { mask[rank] |= 1u << bank; }

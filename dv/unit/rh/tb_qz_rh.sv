@@ -44,6 +44,14 @@ module tb_qz_rh;
     output int trigger
   );
   import "DPI-C" function int rhm_queue_count();
+  import "DPI-C" function int rhm_mitig_only(
+    input longint cycle,
+    input int bcast_counted
+  );
+  import "DPI-C" function int rhm_tracker_counted(
+    input int rank,
+    input int bank
+  );
   import "DPI-C" function void rhm_block(
     input longint cycle,
     output int rank0,
@@ -145,6 +153,7 @@ module tb_qz_rh;
     int hot_count;
     int idle_gaps;
     int prime_rows;
+    bit edge_pair;
   } test_t;
 
   test_t test;
@@ -157,13 +166,33 @@ module tb_qz_rh;
   longint trace_to;
   string trace_test;
 
-  // Bank table of the played scheduler
+  // Bank table of the played scheduler, which follows its picks
   logic [NUM_BANK_IDX-1:0] bank_open;
   int bank_row[NUM_BANK_IDX];
   longint bank_act_at[NUM_BANK_IDX];
   longint bank_pre_at[NUM_BANK_IDX];
   longint bank_counted_at[NUM_BANK_IDX];
   longint rank_act_at[NUM_RANKS];
+
+  // Bank table as the tracker sees it, a cycle after the broadcast
+  logic [NUM_BANK_IDX-1:0] table_open;
+  int table_row[NUM_BANK_IDX];
+
+  // Row command picked in cycle t and broadcast with its take in t + 1
+  typedef struct {
+    bit valid;
+    bit is_act;
+    int rank;
+    int bank;
+    int row;
+    bit tracker;
+    bit open;
+  } pick_t;
+
+  pick_t picked;
+  pick_t pick_now;
+  bit bcast_counted;
+  int used_places;
 
   // Hot rows of the test
   int hot_rank[HOT_MAX];
@@ -186,6 +215,9 @@ module tb_qz_rh;
   longint tracker_cmds;
   longint blocked_cycles;
   longint mitig_only_cycles;
+  longint edge_cycles;
+  longint edge_refusals;
+  int edge_step;
 
   // Random numbers from the simulator seed
   function automatic int rand_range(input int low, input int high);
@@ -330,6 +362,16 @@ module tb_qz_rh;
           end
         end
       end
+      // Five adjacent rows around an aggressor in rank 0, then one row in
+      // each of four other banks, of alternating ranks
+      6: begin
+        base = rand_range(8, 120) * 512 + rand_range(8, 500);
+        for (int k = -2; k <= 2; k++) add_hot(0, 5, base + k);
+        add_hot(1, 9, rand_range(0, ROWS - 1));
+        add_hot(0, 10, rand_range(0, ROWS - 1));
+        add_hot(1, 12, rand_range(0, ROWS - 1));
+        add_hot(0, 14, rand_range(0, ROWS - 1));
+      end
       default: begin
         for (int k = 0; k < test.hot_count; k++) begin
           add_hot(rand_range(0, test.ranks_used - 1), rand_range(0, BANKS - 1), rand_range(
@@ -348,8 +390,8 @@ module tb_qz_rh;
 
   task automatic drive_bank_state();
     for (int b = 0; b < NUM_BANK_IDX; b++) begin
-      bank_state[b].open = bank_open[b];
-      bank_state[b].row  = ROW_W'(bank_row[b]);
+      bank_state[b].open = table_open[b];
+      bank_state[b].row  = ROW_W'(table_row[b]);
     end
   endtask
 
@@ -366,40 +408,102 @@ module tb_qz_rh;
     return bank_open[b] && (cycle - bank_act_at[b] >= test.tras);
   endfunction
 
-  // Issue one row command and tell the model
-  task automatic issue(input bit is_act, input int rank, input int bank, input int row,
-                       input bit counted, input bit tracker);
+  // Pick one row command; the scheduler's own table follows at once
+  task automatic pick_cmd(input bit is_act, input int rank, input int bank, input int row,
+                          input bit tracker);
     int b;
-    int worst;
     b = bank_index(rank, bank);
     if (test.name == trace_test && cycle >= trace_from && cycle <= trace_to) begin
-      $display("  trace %0d: %s %s rank %0d bank %0d row %0d", cycle,
+      $display("  trace %0d: pick %s %s rank %0d bank %0d row %0d", cycle,
                tracker ? "tracker" : "host   ", is_act ? "ACT" : "PRE", rank, bank,
                is_act ? row : bank_row[b]);
     end
-    row_bcast_valid = 1'b1;
-    row_bcast.cmd = is_act ? ROW_ACT : ROW_PRE;
-    row_bcast.rank = RANK_W'(rank);
-    row_bcast.bg = BG_W'(bank >> BANK_W);
-    row_bcast.bank = BANK_W'(bank);
-    row_bcast.row = ROW_W'(row);
+    pick_now.valid = 1'b1;
+    pick_now.is_act = is_act;
+    pick_now.rank = rank;
+    pick_now.bank = bank;
+    pick_now.row = is_act ? row : bank_row[b];
+    pick_now.tracker = tracker;
+    pick_now.open = bank_open[b];
     if (is_act) begin
       bank_open[b] = 1'b1;
       bank_row[b] = row;
       bank_act_at[b] = cycle;
       rank_act_at[rank] = cycle;
-      worst = rhm_device_act(rank, bank, row, cycle);
-      if (worst != 0) begin
-        error(rhm_message());
-      end
-      if (counted) begin
-        bank_counted_at[b] = cycle;
-        rhm_act(rank, bank, row, cycle);
-        counted_acts++;
-      end
     end else begin
       bank_open[b]   = 1'b0;
       bank_pre_at[b] = cycle;
+    end
+  endtask
+
+  // Drive the command picked in the cycle before, with the tracker's take
+  task automatic drive_broadcast();
+    drive_idle();
+    bcast_counted = 1'b0;
+    if (!picked.valid) return;
+    row_bcast_valid = 1'b1;
+    row_bcast.cmd = picked.is_act ? ROW_ACT : ROW_PRE;
+    row_bcast.rank = RANK_W'(picked.rank);
+    row_bcast.bg = BG_W'(picked.bank >> BANK_W);
+    row_bcast.bank = BANK_W'(picked.bank);
+    row_bcast.row = ROW_W'(picked.row);
+    rh_row_take = picked.tracker;
+    if (picked.is_act) begin
+      bcast_counted = !picked.tracker ||
+          (rhm_tracker_counted(picked.rank, picked.bank) != 0);
+    end
+  endtask
+
+  // Tell the models of the broadcast command, after this cycle's checks
+  task automatic apply_broadcast();
+    int b;
+    int result;
+    int worst;
+    if (!picked.valid) return;
+    b = bank_index(picked.rank, picked.bank);
+    if (test.name == trace_test && cycle >= trace_from && cycle <= trace_to) begin
+      $display("  trace %0d: bcast %s %s rank %0d bank %0d row %0d%s", cycle,
+               picked.tracker ? "tracker" : "host   ", picked.is_act ? "ACT" : "PRE",
+               picked.rank, picked.bank, picked.row, bcast_counted ? ", counted" : "");
+    end
+    if (picked.tracker) begin
+      result = rhm_tracker_cmd(cycle, int'(picked.is_act), picked.rank, picked.bank,
+                               picked.row, int'(picked.open));
+      if (result < 0) begin
+        error(rhm_message());
+        result = 0;
+      end
+      if (picked.is_act && (result[2] == bcast_counted)) begin
+        error("tracker ACT told apart from the sweep differently before and after the take");
+      end
+
+      // Never a counted ACT before the verdict of the previous one to the bank
+      if (picked.is_act && !result[2] && (cycle - bank_counted_at[b] <= 4)) begin
+        error($sformatf(
+              "tracker ACT to rank %0d bank %0d %0d cycles after its last counted ACT",
+              picked.rank,
+              picked.bank,
+              cycle - bank_counted_at[b]
+              ));
+      end
+      if (result[0]) mitigations_expected++;
+      if (result[2] && rhm_sweep_clearing() != 0) clear_since = cycle;
+      tracker_cmds++;
+    end
+    if (picked.is_act) begin
+      worst = rhm_device_act(picked.rank, picked.bank, picked.row, cycle);
+      if (worst != 0) begin
+        error(rhm_message());
+      end
+      if (bcast_counted) begin
+        bank_counted_at[b] = cycle;
+        rhm_act(picked.rank, picked.bank, picked.row, cycle);
+        counted_acts++;
+      end
+      table_open[b] = 1'b1;
+      table_row[b]  = picked.row;
+    end else begin
+      table_open[b] = 1'b0;
     end
   endtask
 
@@ -439,16 +543,28 @@ module tb_qz_rh;
       sweeps_seen = rhm_stat(2);
     end
 
-    if (mitig_only !== (rhm_queue_count() + rhm_pending_count(cycle) > 3)) begin
+    if (mitig_only !== (rhm_mitig_only(cycle, int'(bcast_counted)) != 0)) begin
       error($sformatf(
-            "mitig_only %0b with %0d queued triggers and %0d verdicts pending",
+            "mitig_only %0b with %0d queued triggers, %0d verdicts pending and %0s counted ACT broadcast",
             mitig_only,
             rhm_queue_count(),
             rhm_pending_count(
                 cycle
-            )
+            ),
+            bcast_counted ? "a" : "no"
             ));
     end
+
+    // Every ACT of the host must leave four places for a neighbor refresh
+    used_places = rhm_queue_count() + rhm_pending_count(cycle);
+    if (bcast_counted && !picked.tracker && used_places > 3) begin
+      error($sformatf(
+            "host ACT of rank %0d counted with %0d places of the trigger queue used",
+            picked.rank,
+            used_places
+            ));
+    end
+    if (bcast_counted && used_places == 3) edge_cycles++;
     if (rhm_sweep_clearing() == 0 && !release_seen) begin
       if (idle !== (rhm_idle(cycle) != 0))
         error($sformatf("idle %0b, model %0d", idle, rhm_idle(cycle)));
@@ -520,12 +636,13 @@ module tb_qz_rh;
     end
   endtask
 
-  // The tracker's request, taken with a random delay when the bank allows it
+  // The tracker's request, picked with a random delay when the bank allows it.
+  // In the cycle after its pick the tracker still shows the request, and the
+  // scheduler refuses it.
   task automatic play_tracker(output bit taken);
     int rank;
     int bank;
     int row;
-    int result;
     bit is_act;
     bit legal;
     taken = 1'b0;
@@ -533,6 +650,7 @@ module tb_qz_rh;
       request_since = cycle;
       return;
     end
+    if (picked.valid && picked.tracker) return;
     rank = int'(rh_row.addr.rank);
     bank = int'({rh_row.addr.bg, rh_row.addr.bank});
     row  = int'(rh_row.addr.row);
@@ -567,31 +685,8 @@ module tb_qz_rh;
     end
     if (!legal || !chance(test.take_rate)) return;
     request_since = cycle;
-
-    result = rhm_tracker_cmd(cycle, int'(is_act), rank, bank, row,
-                             int'(bank_open[bank_index(rank, bank)]));
-    if (result < 0) begin
-      error(rhm_message());
-      result = 0;
-    end
-
-    // Never a counted ACT before the verdict of the previous one to the bank
-    if (is_act && !result[2] && (cycle - bank_counted_at[bank_index(rank, bank)] <= 4)) begin
-      error($sformatf(
-            "tracker ACT to rank %0d bank %0d %0d cycles after its last counted ACT",
-            rank,
-            bank,
-            cycle - bank_counted_at[bank_index(
-                rank, bank
-            )]
-            ));
-    end
-    if (result[0]) mitigations_expected++;
-    if (result[2] && rhm_sweep_clearing() != 0) clear_since = cycle;
-    rh_row_take = 1'b1;
     taken = 1'b1;
-    tracker_cmds++;
-    issue(is_act, rank, bank, row, !result[2], 1'b1);
+    pick_cmd(is_act, rank, bank, row, 1'b1);
   endtask
 
   // Bring every hot row to one ACT below the threshold, the middle row of each
@@ -621,13 +716,76 @@ module tb_qz_rh;
     b = bank_index(hot_rank[pick], hot_bank[pick]);
     if (bank_open[b]) begin
       if (!act_block[b] && pre_legal(hot_rank[pick], hot_bank[pick])) begin
-        issue(1'b0, hot_rank[pick], hot_bank[pick], 0, 1'b0, 1'b0);
+        pick_cmd(1'b0, hot_rank[pick], hot_bank[pick], 0, 1'b0);
       end
     end else if (!act_block[b] && !mitig_only && act_legal(hot_rank[pick], hot_bank[pick])) begin
       prime_acts[pick]++;
       host_acts++;
-      issue(1'b1, hot_rank[pick], hot_bank[pick], hot_row[pick], 1'b1, 1'b0);
+      pick_cmd(1'b1, hot_rank[pick], hot_bank[pick], hot_row[pick], 1'b0);
     end
+  endtask
+
+  // Prime every hot row one ACT below the trigger point, close their banks
+  // and wait for the tracker to be idle. Then give the aggressor and the four
+  // other rows their last ACTs as fast as the scheduler may, so the last two,
+  // of different ranks, meet the queue with three places used and the ACT of
+  // the cycle before in the broadcast.
+  localparam int EDGE_LAST = 5;
+  localparam int EDGE_ORDER[EDGE_LAST] = '{2, 5, 6, 7, 8};
+
+  task automatic edge_host();
+    int k;
+    int b;
+    bit legal;
+    case (edge_step)
+      0: begin
+        k = -1;
+        for (int h = 0; h < hot_total; h++) begin
+          if (k < 0 && prime_acts[h] < test.threshold - 1) k = h;
+        end
+        if (k < 0) begin
+          edge_step = 1;
+          return;
+        end
+        b = bank_index(hot_rank[k], hot_bank[k]);
+        if (bank_open[b]) begin
+          if (!act_block[b] && pre_legal(hot_rank[k], hot_bank[k])) begin
+            pick_cmd(1'b0, hot_rank[k], hot_bank[k], 0, 1'b0);
+          end
+        end else if (!act_block[b] && !mitig_only && act_legal(hot_rank[k], hot_bank[k])) begin
+          prime_acts[k]++;
+          host_acts++;
+          pick_cmd(1'b1, hot_rank[k], hot_bank[k], hot_row[k], 1'b0);
+        end
+      end
+      1: begin
+        legal = 1'b1;
+        for (int h = 0; h < hot_total; h++) begin
+          b = bank_index(hot_rank[h], hot_bank[h]);
+          if (bank_open[b]) begin
+            legal = 1'b0;
+            if (!pick_now.valid && !act_block[b] && pre_legal(hot_rank[h], hot_bank[h])) begin
+              pick_cmd(1'b0, hot_rank[h], hot_bank[h], 0, 1'b0);
+            end
+          end
+        end
+        if (legal && !picked.valid && idle && rhm_idle(cycle) != 0) edge_step = 2;
+      end
+      default: begin
+        if (edge_step - 2 >= EDGE_LAST) return;
+        k = EDGE_ORDER[edge_step-2];
+        b = bank_index(hot_rank[k], hot_bank[k]);
+        legal = !act_block[b] && act_legal(hot_rank[k], hot_bank[k]);
+        if (legal && !mitig_only) begin
+          prime_acts[k]++;
+          host_acts++;
+          pick_cmd(1'b1, hot_rank[k], hot_bank[k], hot_row[k], 1'b0);
+          edge_step++;
+        end else if (legal && bcast_counted && used_places == 3 && picked.rank != hot_rank[k]) begin
+          edge_refusals++;
+        end
+      end
+    endcase
   endtask
 
   // Host traffic that honors the held banks and the mitigation-only state
@@ -637,6 +795,10 @@ module tb_qz_rh;
     int row;
     int b;
     int pick;
+    if (test.edge_pair) begin
+      edge_host();
+      return;
+    end
     if (priming) begin
       prime_host();
       return;
@@ -657,7 +819,7 @@ module tb_qz_rh;
       b = bank_index(rank, bank);
       if (act_block[b] || mitig_only || !act_legal(rank, bank)) return;
       host_acts++;
-      issue(1'b1, rank, bank, row, 1'b1, 1'b0);
+      pick_cmd(1'b1, rank, bank, row, 1'b0);
     end else begin
       // PRE of an open bank that is not held, often one of a hot row
       if (hot_total > 0 && chance(test.hot_rate)) begin
@@ -670,7 +832,7 @@ module tb_qz_rh;
       end
       b = bank_index(rank, bank);
       if (act_block[b] || !pre_legal(rank, bank)) return;
-      issue(1'b0, rank, bank, 0, 1'b0, 1'b0);
+      pick_cmd(1'b0, rank, bank, 0, 1'b0);
     end
   endtask
 
@@ -693,6 +855,13 @@ module tb_qz_rh;
     tracker_cmds = 0;
     blocked_cycles = 0;
     mitig_only_cycles = 0;
+    edge_cycles = 0;
+    edge_refusals = 0;
+    edge_step = 0;
+    picked = '{default: 0};
+    pick_now = '{default: 0};
+    bcast_counted = 1'b0;
+    used_places = 0;
 
     cfg.threshold = RH_THRESHOLD_W'(test.threshold);
     cfg.window = RH_WINDOW_W'(test.window);
@@ -715,6 +884,8 @@ module tb_qz_rh;
       bank_counted_at[b] = -100;
     end
     for (int r = 0; r < NUM_RANKS; r++) rank_act_at[r] = -100;
+    table_open = bank_open;
+    for (int b = 0; b < NUM_BANK_IDX; b++) table_row[b] = bank_row[b];
     drive_bank_state();
     rst_n = 1'b0;
     repeat (rand_range(2, 6)) @(posedge clk);
@@ -751,8 +922,14 @@ module tb_qz_rh;
     draining = 1'b0;
     idle_run = 0;
     while (cycle < drain_limit && idle_run < 20 && errors < 20) begin
+      // Broadcast the pick of the cycle before, let the outputs settle, check
+      drive_broadcast();
+      #1;
       check_outputs(release_seen);
-      drive_idle();
+      apply_broadcast();
+
+      // Pick this cycle's row command
+      pick_now.valid = 1'b0;
       play_tracker(taken);
       // Quiet stretches let counters age by whole windows
       if (!taken && !draining && !(test.idle_gaps != 0 && (cycle % test.idle_gaps) < (test.idle_gaps / 3)))
@@ -762,13 +939,15 @@ module tb_qz_rh;
       if (draining && !taken && !rh_row.valid && chance(5)) begin
         // Close banks that no request needs any more
         for (int b = 0; b < NUM_BANK_IDX; b++) begin
-          if (!row_bcast_valid && !act_block[b] && pre_legal(b / BANKS, b % BANKS)) begin
-            issue(1'b0, b / BANKS, b % BANKS, 0, 1'b0, 1'b0);
+          if (!pick_now.valid && !act_block[b] && pre_legal(b / BANKS, b % BANKS)) begin
+            pick_cmd(1'b0, b / BANKS, b % BANKS, 0, 1'b0);
           end
         end
       end
       if (cycle == traffic_end) draining = 1'b1;
-      if (draining && idle && rhm_idle(cycle) != 0 && !rh_row.valid) idle_run++;
+      if (draining && idle && rhm_idle(cycle) != 0 && !rh_row.valid && !picked.valid &&
+          !pick_now.valid)
+        idle_run++;
       else idle_run = 0;
       if (cycle % PROGRESS_EVERY == 0) begin
         $display("  cycle %0d: %0d counted ACTs, %0d tracker commands, %0d refreshes, %0d sweeps",
@@ -777,9 +956,11 @@ module tb_qz_rh;
       @(posedge clk);
       #1;
       cycle++;
+      picked = pick_now;
       drive_bank_state();
     end
     drive_idle();
+    picked.valid = 1'b0;
     if (idle_run < 20) error("tracker did not become idle after the traffic");
     if (rhm_log_waiting() != 0) error("log records missing at the end");
     if (sweeps_seen != rhm_stat(2))
@@ -789,7 +970,20 @@ module tb_qz_rh;
              cycle, host_acts, counted_acts, tracker_cmds, log_seen);
     $display("  %0d cycles with a held bank, %0d with mitig_only", blocked_cycles,
              mitig_only_cycles);
+    $display("  %0d counted ACTs broadcast with three places used, %0d ACTs of the other rank refused there",
+             edge_cycles, edge_refusals);
     rhm_stats();
+
+    // No trigger of the pair case may turn into a sweep
+    if (test.edge_pair) begin
+      if (edge_step - 2 < EDGE_LAST) error("the last ACTs of the hot rows were not all issued");
+      if (edge_refusals == 0) error("no ACT of the other rank met the queue at its edge");
+      if (rhm_stat(5) != 0) error($sformatf("%0d triggers turned into sweeps", rhm_stat(5)));
+      if (rhm_stat(0) != rhm_stat(1) || rhm_stat(0) < 9) begin
+        error($sformatf("%0d triggers and %0d neighbor refreshes, 9 or more each expected",
+                        rhm_stat(0), rhm_stat(1)));
+      end
+    end
     if (errors == 0) begin
       passed++;
       $display("test %s passed", test.name);
@@ -818,6 +1012,7 @@ module tb_qz_rh;
     t.hot_count = hot_count;
     t.idle_gaps = 0;
     t.prime_rows = 0;
+    t.edge_pair = 1'b0;
     return t;
   endfunction
 
@@ -881,6 +1076,11 @@ module tb_qz_rh;
     tests.push_back(t);
     t = make_test("table_overflow", 16, 0, 20000, 3, 20, 0);
     t.ranks_used = 1;
+    tests.push_back(t);
+    t = make_test("rank_pair_edge", 16, 0, 8000, 6, 0, 0);
+    t.tras = 5;
+    t.take_rate = 100;
+    t.edge_pair = 1'b1;
     tests.push_back(t);
 
     foreach (tests[k]) begin
