@@ -21,6 +21,7 @@ module qz_rh_mitig
     // ACTs waiting for their verdict
     input  logic        [    NUM_BANK_IDX-1:0] i_pending,
     input  logic        [                 2:0] i_pending_count,
+    input  logic                               i_bcast_act,
     // Row requests
     input  bank_state_t [    NUM_BANK_IDX-1:0] i_bank_state,
     output aux_row_t                           o_rh_row,
@@ -73,6 +74,12 @@ module qz_rh_mitig
 
   // Owner of the registered request
   logic sweep_owns_r;
+
+  // Owner and command of the request shown in the cycle before. A take
+  // refers to that request, while the registered one may already have
+  // passed from the sweep to a neighbor refresh or back.
+  logic picked_sweep_r;
+  logic picked_act_r;
 
   // Trigger queue
   target_t [QUEUE_DEPTH-1:0] queue_r;
@@ -219,7 +226,7 @@ module qz_rh_mitig
   end
 
   assign mit_bank_open = i_bank_state[{head.rank, head.bank}].open;
-  assign mit_take = i_rh_row_take && !sweep_owns_r;
+  assign mit_take = i_rh_row_take && !picked_sweep_r;
 
   always_comb begin
     mit_state_nxt = mit_state_r;
@@ -263,7 +270,7 @@ module qz_rh_mitig
             pop = 1'b1;
             mit_state_nxt = MIT_IDLE;
           end
-        end else if (mit_take && o_rh_row.cmd == ROW_ACT) begin
+        end else if (mit_take && picked_act_r) begin
           mit_act_done_nxt = 1'b1;
         end
       end
@@ -461,7 +468,7 @@ module qz_rh_mitig
       !queue_banks[{sweep_head.rank, sweep_head.bank}] && !i_pending[{sweep_head.rank, sweep_head.bank}];
   assign sweep_pop = sweep_start;
   assign sweep_bank_open = i_bank_state[{sweep_rank_r, sweep_bank_r}].open;
-  assign sweep_take = i_rh_row_take && sweep_owns_r;
+  assign sweep_take = i_rh_row_take && picked_sweep_r;
 
   always_comb begin
     sweep_state_nxt = sweep_state_r;
@@ -484,7 +491,7 @@ module qz_rh_mitig
           if (sweep_row_r == '1) begin
             sweep_state_nxt = SW_COUNT_CLEAR;
           end
-        end else if (sweep_take && o_rh_row.cmd == ROW_ACT) begin
+        end else if (sweep_take && picked_act_r) begin
           sweep_act_done_nxt = 1'b1;
         end
       end
@@ -576,16 +583,34 @@ module qz_rh_mitig
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      picked_sweep_r <= 1'b0;
+    end else begin
+      picked_sweep_r <= sweep_owns_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    picked_act_r <= (rh_row_r.cmd == ROW_ACT);
+  end
+
   assign o_rh_row = rh_row_r;
-  assign o_sweep_act = i_rh_row_take && sweep_owns_r && (rh_row_r.cmd == ROW_ACT);
+  assign o_sweep_act = sweep_take && picked_act_r;
 
   // Held banks and queue pressure
-  logic [TRIGGER_CNT_W:0] used_places;
+  // The counted ACT in the broadcast reaches the pipeline only in the next
+  // cycle, while the scheduler may already pick an ACT of another rank. It
+  // takes a place here, so the queue keeps room for a neighbor refresh.
+  localparam int PLACES_W = TRIGGER_CNT_W + 1;
+  localparam logic [PLACES_W-1:0] PLACES_LIMIT = PLACES_W'(QUEUE_DEPTH - MIN_FREE);
 
-  assign used_places = {1'b0, count_r} + (TRIGGER_CNT_W + 1)'(i_pending_count);
+  logic [PLACES_W-1:0] used_places;
+
+  assign used_places = {1'b0, count_r} + PLACES_W'(i_pending_count);
   assign o_sweep_banks = sweep_pending_r | running_bit;
   assign o_act_block = i_pending | queue_banks | o_sweep_banks;
-  assign o_mitig_only = (used_places > (TRIGGER_CNT_W + 1)'(QUEUE_DEPTH - MIN_FREE));
+  assign o_mitig_only = (used_places > PLACES_LIMIT) || (i_bcast_act && used_places == PLACES_LIMIT);
   assign o_idle = (count_r == '0) && (i_pending_count == '0) && (sweep_state_r == SW_IDLE) &&
       (sweep_count_r == '0) && !evict_valid_r && !convert_valid_r;
   assign o_sweep_active = (sweep_state_r != SW_IDLE) || (sweep_count_r != '0) || evict_valid_r ||
@@ -632,6 +657,14 @@ module qz_rh_mitig
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       32'(sweep_count_r) + 32'(evict_push) + 32'(convert_push) <= SWEEP_DEPTH)
   else $error("sweep list overflow");
+
+  a_act_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_bcast_act && !i_rh_row_take |-> used_places <= PLACES_LIMIT)
+  else
+    $error(
+        "ACT of another requester counted with %0d places of the trigger queue used", used_places
+    );
 
   a_take_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rh_row_take |-> rh_row_r.valid)
