@@ -10,7 +10,7 @@ module tb_sched;
 
   localparam int NUM_RANKS = 2;
   localparam int SLOTS = 16;
-  localparam int NUM_TESTS = 33;
+  localparam int NUM_TESTS = 34;
   localparam longint NEVER = -64'sd1000000000;
   localparam int DRAIN_LIMIT = 400000;
   localparam longint WATCHDOG_CYCLES = 64'd20000000;
@@ -257,6 +257,7 @@ module tb_sched;
     bit row_floor;
     int write_least;
     int act_ranks;
+    bit trigger_edge;
   } test_t;
 
   test_t test;
@@ -1369,6 +1370,43 @@ module tb_sched;
     return q;
   endfunction
 
+  // Trigger queue of the tracker at its edge
+  // The stand-in keeps two or three triggers queued, in turns, and counts
+  // every ACT of another requester as a possible trigger for the four stages
+  // of the count pipeline, from the second cycle after its pick. It raises
+  // rh_mitig_only as the tracker does: above three used places, or at three
+  // with a counted ACT in the broadcast. An ACT of the other rank picked
+  // while that ACT is still in the broadcast must then find room, counted
+  // with the triggers queued in its pick cycle.
+  localparam int TRIGGER_TURN = 400;
+  localparam int HIST = 8;
+
+  bit counted_pick[HIST];
+  int edge_acts;
+
+  function automatic int queued_triggers(input longint c);
+    return ((c / TRIGGER_TURN) % 2 == 0) ? 2 : 3;
+  endfunction
+
+  function automatic int counted_between(input longint first, input longint last);
+    int n;
+    n = 0;
+    for (longint c = first; c <= last; c++) begin
+      if (c >= 0 && counted_pick[c%HIST]) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic check_trigger_room();
+    int used;
+    if (!test.trigger_edge || row_issue.cmd != ROW_ACT || rh_row_take) return;
+    used = queued_triggers(cycle) + counted_between(cycle - 3, cycle - 1);
+    if (counted_pick[(cycle-1)%HIST]) edge_acts++;
+    if (used > 3) begin
+      fail($sformatf("ACT counted with %0d trigger places used before it", used));
+    end
+  endtask
+
   task automatic form_aux_requests();
     int b;
     rh_row_nxt = '0;
@@ -1384,6 +1422,13 @@ module tb_sched;
       rh_host_count_nxt[k] = cycle < counted_host_until[k];
     end
 
+    // Trigger queue at its edge, with the pick of this cycle in the broadcast
+    if (test.trigger_edge) begin
+      int used;
+      used = queued_triggers(cycle + 1) + counted_between(cycle - 4, cycle - 1);
+      if (used > 3 || (used == 3 && counted_pick[cycle%HIST])) rh_mitig_only_nxt = 1'b1;
+    end
+
     // Tracker: ACT and PRE pairs on neighbour rows, bank held throughout
     if (rh_job.active) begin
       b = job_bank(rh_job);
@@ -1397,7 +1442,7 @@ module tb_sched;
       b = job_bank(rh_job);
       rh_act_block_nxt[b] = 1'b1;
       rh_hold_ap_nxt[b] = 1'b1;
-      rh_mitig_only_nxt = rh_job.flag;
+      rh_mitig_only_nxt = rh_mitig_only_nxt || rh_job.flag;
       rh_row_nxt.valid = 1'b1;
       rh_row_nxt.cmd = cb[b].open ? ROW_PRE : ROW_ACT;
       rh_row_nxt.addr = job_addr(rh_job);
@@ -1485,6 +1530,8 @@ module tb_sched;
   task automatic reset_picks();
     cross_rank_acts = 0;
     same_rank_act_gaps = 0;
+    edge_acts = 0;
+    for (int k = 0; k < HIST; k++) counted_pick[k] = 1'b0;
     for (int r = 0; r < NUM_RANKS; r++) last_act_pick[r] = NEVER;
     for (int b = 0; b < NUM_BANK_IDX; b++) begin
       act_pick[b] = NEVER;
@@ -1585,6 +1632,7 @@ module tb_sched;
 
   // Note this cycle's picks, before the checker applies them
   task automatic note_picks();
+    counted_pick[cycle%HIST] = (row_issue.cmd == ROW_ACT) && !rh_row_take;
     if (row_issue.cmd == ROW_ACT) begin
       int r;
       r = int'(row_issue.rank);
@@ -1895,6 +1943,7 @@ module tb_sched;
       end
 
       check_requesters();
+      check_trigger_room();
       check_mask();
       check_counters();
       note_picks();
@@ -2332,6 +2381,11 @@ module tb_sched;
              wtr_rd_exact, wr_pre_exact);
     $display("  %0d ACTs a cycle after an ACT of the other rank, %0d two cycles after one of their own",
              cross_rank_acts, same_rank_act_gaps);
+    if (test.trigger_edge) begin
+      $display("  %0d counted ACTs picked beside a counted ACT in the broadcast, trigger queue at its edge",
+               edge_acts);
+      if (edge_acts == 0) fail("no counted ACT picked beside a counted ACT in the broadcast");
+    end
     if (test.act_ranks == 2 && cross_rank_acts == 0) begin
       fail("no ACTs of the two ranks in consecutive cycles");
     end
@@ -2384,6 +2438,7 @@ module tb_sched;
     t.row_floor = 1'b0;
     t.write_least = 0;
     t.act_ranks = 0;
+    t.trigger_edge = 1'b0;
     return t;
   endfunction
 
@@ -2563,6 +2618,15 @@ module tb_sched;
     tests[32].rank0_only = 1'b1;
     tests[32].act_ranks = 1;
     tests[32].aux_rate = 20;
+
+    // ACTs of the two ranks in consecutive cycles while the tracker's trigger
+    // queue holds two or three triggers
+    tests[33] = make_test("act_two_ranks_trigger_edge", 32'h0aac_0004, 1, 1'b0, 1'b0, 1'b0, 90, 30,
+                          10, 20000);
+    tests[33].act_spacing = 1'b1;
+    tests[33].act_ranks = 2;
+    tests[33].aux_rate = 10;
+    tests[33].trigger_edge = 1'b1;
     // Run one test alone when +test=NAME is given
     if (!$value$plusargs("test=%s", only_test)) only_test = "";
     for (int k = 0; k < NUM_TESTS; k++) begin
