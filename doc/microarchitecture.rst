@@ -799,7 +799,11 @@ An ACT every two cycles per rank keeps the read of one ACT out of the write
 cycle of the previous one. Two ACTs to one counter two cycles apart see each
 other because the write of ``t + 2`` precedes the read of ``t + 3``. The
 ACT-block bit of a bank is set from the ACT until its verdict at ``t + 4``,
-and from a trigger until its neighbor refresh ends. After reset the tables
+and from a trigger until its neighbor refresh ends. The trigger point that
+the compare of ``t + 4`` uses (``RH_THRESHOLD`` less 8) is registered in
+``qz_rh``, which keeps its subtraction off the path of the verdict. It follows
+a write of the register a cycle later, which no ACT can see, because the
+register is locked while the controller runs. After reset the tables
 are cleared by writing the 2,048 words, and ``o_ready`` holds the scheduler
 in its idle state until then.
 

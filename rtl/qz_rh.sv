@@ -46,6 +46,14 @@ module qz_rh
 
   assign trigger_point = (threshold == '0) ? '0 : threshold - TRIGGER_MARGIN;
 
+  // Register the trigger point, to keep the subtraction off the verdict's
+  // path. The threshold is locked while the controller runs.
+  logic [RH_THRESHOLD_W-1:0] trigger_point_r;
+
+  always_ff @(posedge i_clk) begin
+    trigger_point_r <= trigger_point;
+  end
+
   // Count every ACT but the sweep's own
   logic sweep_act;
   logic act_valid;
@@ -107,7 +115,7 @@ module qz_rh
   ) u_table (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_threshold    (trigger_point),
+      .i_threshold    (trigger_point_r),
       .i_sweep_banks  (sweep_banks),
       .i_lookup_valid (lookup_valid),
       .i_lookup_rank  (lookup_rank),
