@@ -320,10 +320,18 @@ so the scheduler's issue check masks, in that cycle only:
   REFsb, every bank of the rank for PREab, REFab, SRE, SRX, PDE and PDX),
   where a rank-wide command, PREsb or REFsb is refused when the registered
   command acts on any of its banks;
-* every ACT of the subchannel, of any rank, after a registered ACT, so the
-  ACT picks of a subchannel are at least two cycles apart and the tracker
-  counts each ACT before the next one is picked;
+* every ACT of the rank of a registered ACT, so the ACT picks of a rank
+  are at least two cycles apart and the tracker counts each ACT of a rank
+  before the next one of that rank is picked;
 * every ACT and REFsb to the rank of a registered REFsb.
+
+An ACT of the other rank may be picked in ``t + 1``. The tracker raises
+``rh_mitig_only`` in the cycle in which ``row_bcast`` carries an ACT that may
+still take the last place of its trigger queue, so such an ACT is refused
+only when the registered ACT could trigger. The look-ahead ``can_act`` of a
+rank is held low while a queue's row candidate asks for an ACT of that rank,
+because that ACT would mask the rank in the cycle in which the new pick is
+checked. The ACTs of the other rank stay in the look-ahead.
 
 The mask is decoded from ``row_issue_r`` alone, a register, so it adds no
 logic between a candidate and the pick. The earliest later command to the
@@ -397,6 +405,21 @@ one-less load values of the counters and the turnaround comparisons. No
 path runs from a timing register through an adder into a command decision
 in one cycle. A settle chain is at most two registers long.
 
+The scheduler serves the programmed values. ``qz_regs`` refuses the write that
+sets ``CTRL.ENABLE`` while ``T_WTR_S``, ``T_WTR_L`` or ``T_WR`` breaks its
+relation to ``T_WL`` (see Timing registers in the interface specification).
+It compares the four registers into a register of its own every cycle, so
+the compare lags them by a cycle. The refusal is decided in the access phase
+of the ``CTRL`` write from that register and from a register of the setup
+phase that marks a write setting ``ENABLE``, so no APB input and no adder
+lies on the path to ``PSLVERR``. A timing write commits at the end of its
+access phase, and the setup phase of the next access follows one cycle later
+at the earliest, so the compare read in the access phase always holds every
+committed value. Because an enabled controller has ``T_WTR_S`` and
+``T_WTR_L`` above 1, the look-ahead hold-back treats a WR as blocking every
+RD of its rank. The assertion ``a_write_timings`` of ``qz_sched`` checks the
+relations while the scheduler runs.
+
 .. list-table::
    :header-rows: 1
 
@@ -407,8 +430,8 @@ in one cycle. A settle chain is at most two registers long.
      - Longest timing of each of five groups, ``T_RCD``
      - ``T_MAX + 8`` (quiet limit), ``T_RCD + T_MAX + 8`` (ownership limit)
    * - ``qz_sched``
-     - Turnaround flags (a ``T_CCD_*``, ``T_WTR_*``, ``T_RTW`` or
-       ``T_RTRS`` above 1) of the look-ahead hold-back
+     - Turnaround flags (a ``T_CCD_*``, ``T_RTW`` or ``T_RTRS`` above 1) of
+       the look-ahead hold-back
      -
    * - ``qz_bank_timing``
      - Every timing less one, ``T_RTP + T_RP - 1``, ``T_WR + T_RP - 1`` and
@@ -811,10 +834,12 @@ bits, so a word is 272 bits. The pipeline of one ACT is:
 An ACT every two cycles per rank keeps the read of one ACT out of the write
 cycle of the previous one. Two ACTs to one counter two cycles apart see each
 other because the write of ``t + 2`` precedes the read of ``t + 3``. The
-free places of the trigger queue are counted less the ACTs between ``t`` and
-``t + 4``, whose verdicts are still pending. The
 ACT-block bit of a bank is set from the ACT until its verdict at ``t + 4``,
-and from a trigger until its neighbor refresh ends. After reset the tables
+and from a trigger until its neighbor refresh ends. The trigger point that
+the compare of ``t + 4`` uses (``RH_THRESHOLD`` less 8) is registered in
+``qz_rh``, which keeps its subtraction off the path of the verdict. It follows
+a write of the register a cycle later, which no ACT can see, because the
+register is locked while the controller runs. After reset the tables
 are cleared by writing the 2,048 words, and ``o_ready`` holds the scheduler
 in its idle state until then.
 
@@ -830,10 +855,55 @@ cycle without a lookup of that rank. The bank is held until then.
 The window counter starts when reset ends, and an ACT at ``t`` is counted in
 the epoch of ``t + 2``. The sweep requests of a verdict are registered and
 join the pending list one cycle later, so the eviction choice and the list
-update fall in separate cycles. The free places of the trigger queue count the running
-trigger until its last PRE. The tracker tells its own sweep ACTs from the
+update fall in separate cycles. The tracker tells its own sweep ACTs from the
 take, which comes with the broadcast of the ACT, so a tracker ACT is never
 issued without its take.
+
+The take in ``t + 1`` refers to the request shown in the pick cycle ``t``.
+The registered request is formed again in ``t + 1`` and can pass there from
+the sweep to a starting neighbor refresh, which comes first, or back. The
+tracker therefore keeps the owner and the command of the request of the cycle
+before in ``picked_sweep_r`` and ``picked_act_r`` and applies a take to them,
+not to the request it shows in the take's cycle.
+
+Mitigation-only flag
+~~~~~~~~~~~~~~~~~~~~
+
+The trigger queue holds eight triggers. Its used places are the queued
+triggers, the running one included until its last PRE, and the ACTs in
+stages ``t + 1`` to ``t + 4`` of the count pipeline, whose verdicts are still
+pending. ``o_mitig_only`` stops the ACTs of every requester but the tracker
+in the cycle of their pick. It is asserted in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Used places
+     - ``row_bcast`` in the same cycle
+   * - 4 or more
+     - any command or none
+   * - exactly 3
+     - a counted ACT, that is an ACT of any requester but the sweep
+
+The scheduler picks an ACT in the cycle before its broadcast, and the ACT in
+``row_bcast`` enters the count pipeline a cycle after the broadcast. The
+second case counts it as a possible trigger already in its broadcast cycle.
+Without it, an ACT of another rank could be picked while the queue shows
+three used places and the ACT of the cycle before is still in ``row_bcast``.
+Both would be counted, and a running neighbor refresh would find three free
+places for its four ACTs. A trigger of its last ACT would then find the queue
+full and turn into a sweep. With both cases, every ACT of another requester
+enters the count pipeline with at most three places used before it.
+
+Both terms are decoded from registers: the broadcast from ``row_issue_r`` and
+the tracker's own row take, and the used places from the queue count and the
+valid bits of the count pipeline. The flag is therefore still formed in a
+few gates after registers and reaches the scheduler early in the cycle.
+
+Two assertions check the flag at the broadcast of an ACT of another
+requester: ``a_mitig_only`` in ``qz_rh`` that the flag was low in the cycle
+before (the pick cycle), and ``a_act_room`` in ``qz_rh_mitig`` that at most
+three places are used before the ACT is counted.
 
 Power control and ADR
 ---------------------

@@ -504,13 +504,11 @@ module qz_sched
   // comes back in the same phase of the next command, so the oldest request
   // could lose to younger ones forever. The registered candidates are known
   // at the start of the cycle, so each one that can issue is assumed to issue.
-  // ACTs of a subchannel are always two cycles apart, so an ACT holds back
-  // every ACT pick.
+  // ACTs of a rank are always two cycles apart, so an ACT holds back the ACT
+  // picks of its rank.
   logic ccd_l_block;
   logic ccd_s_block;
   logic ccd_l_wr_block;
-  logic wtr_l_block;
-  logic wtr_s_block;
   logic rtw_block;
   logic rtrs_block;
 
@@ -518,8 +516,6 @@ module qz_sched
     ccd_l_block    <= (i_timing.ccd_l > 8'd1);
     ccd_s_block    <= (i_timing.ccd_s > 8'd1);
     ccd_l_wr_block <= (i_timing.ccd_l_wr > 8'd1);
-    wtr_l_block    <= (i_timing.wtr_l > 8'd1);
-    wtr_s_block    <= (i_timing.wtr_s > 8'd1);
     rtw_block      <= (i_timing.rtw > 8'd1);
     rtrs_block     <= (i_timing.rtrs > 8'd1);
   end
@@ -531,7 +527,7 @@ module qz_sched
   logic wq_act_pending;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] rd_hold;
   logic [NUM_RANKS-1:0][NUM_BG-1:0] wr_hold;
-  logic act_hold;
+  logic [NUM_RANKS-1:0] act_hold;
 
   assign rd_col_pending = serving && !write_mode_r && !i_drain && i_rd_col_cand.valid &&
       i_rd_credit_ok && !reserve[{
@@ -546,7 +542,13 @@ module qz_sched
   assign rd_act_pending = serving && !i_drain && (!write_mode_r || i_rd_row_cand.urgent) &&
       i_rd_row_cand.valid && (i_rd_row_cand.cmd == ROW_ACT);
   assign wq_act_pending = serving && i_wq_row_cand.valid && (i_wq_row_cand.cmd == ROW_ACT);
-  assign act_hold = rd_act_pending || wq_act_pending;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      act_hold[r] = (rd_act_pending && (i_rd_row_cand.addr.rank == RANK_W'(r))) ||
+          (wq_act_pending && (i_wq_row_cand.addr.rank == RANK_W'(r)));
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
@@ -565,9 +567,10 @@ module qz_sched
         wr_same = wr_here && (i_wr_col_cand.addr.bg == BG_W'(g));
 
         // Reads wait on reads and writes of the rank and on other-rank traffic
+        // An enabled controller has T_WTR_S and T_WTR_L above T_WL + 2, so a
+        // write holds back every read of its rank.
         rd_hold[r][g] = (ccd_l_block && (rd_same || rmw_same)) ||
-            (ccd_s_block && ((rd_here && !rd_same) || (rmw_here && !rmw_same))) ||
-            (wtr_l_block && wr_same) || (wtr_s_block && wr_here && !wr_same) ||
+            (ccd_s_block && ((rd_here && !rd_same) || (rmw_here && !rmw_same))) || wr_here ||
             (rtrs_block && ((rd_col_pending && !rd_here) || (rmw_col_pending && !rmw_here) ||
                             (wr_col_pending && !wr_here)));
 
@@ -593,7 +596,7 @@ module qz_sched
     o_can_wr  = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       o_can_pre[b] = next_pre[b] && !rank_asleep[b/BANKS_PER_RANK] && !owned[b];
-      o_can_act[b] = next_act[b] && !rank_asleep[b/BANKS_PER_RANK] && !act_hold;
+      o_can_act[b] = next_act[b] && !rank_asleep[b/BANKS_PER_RANK] && !act_hold[b/BANKS_PER_RANK];
       o_can_rd[b] = next_rd[b] && !rank_asleep[b/BANKS_PER_RANK] &&
           !rd_hold[b/BANKS_PER_RANK][(b/BANKS_PER_BG)%NUM_BG];
       o_can_wr[b] = next_wr[b] && !rank_asleep[b/BANKS_PER_RANK] &&
@@ -790,6 +793,117 @@ module qz_sched
       i_enable, 2
   ))
   else $error("scheduler started before its derived timing values settled");
+
+  // Run only with the write timings that the enable write checks
+  // The register unit refuses an enable while T_WTR_S, T_WTR_L or T_WR lies
+  // below the end of the write burst plus the JEDEC minimum.
+  logic [TIMING_W+1:0] write_latency;
+  logic write_timings_legal;
+
+  assign write_latency = (TIMING_W + 2)'(i_timing.wl);
+  assign write_timings_legal = ((TIMING_W + 2)'(i_timing.wtr_s) >= write_latency + 3) &&
+      ((TIMING_W + 2)'(i_timing.wtr_l) >= write_latency + 6) &&
+      ((TIMING_W + 2)'(i_timing.wr) >= write_latency + 13);
+
+  a_write_timings :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_running |-> write_timings_legal)
+  else
+    $error(
+        "running with T_WL %0d, T_WTR_S %0d, T_WTR_L %0d, T_WR %0d",
+        i_timing.wl,
+        i_timing.wtr_s,
+        i_timing.wtr_l,
+        i_timing.wr
+    );
+
+  // Keep every RD and precharge behind the write data of an earlier WR
+  // The ages count cycles from the pick. A row and a column command of one
+  // pick reach the PHY in the same cycle, so the ages are PHY distances. An
+  // ACT after a WR to its bank comes after a precharge and T_RP.
+  localparam int AGE_W = TIMING_W + 2;
+
+  logic [NUM_RANKS-1:0][AGE_W-1:0] rank_wr_age_r;
+  logic [NUM_BANKS-1:0][AGE_W-1:0] bank_wr_age_r;
+  logic [AGE_W-1:0] read_floor_r;
+  logic [AGE_W-1:0] precharge_floor_r;
+  logic [AGE_W-1:0] act_floor_r;
+  bank_idx_t pick_bank;
+  bank_idx_t col_pick_bank;
+  logic [NUM_BANKS-1:0] pick_closes;
+
+  always_ff @(posedge i_clk) begin
+    read_floor_r      <= AGE_W'(i_timing.wl) + AGE_W'(3);
+    precharge_floor_r <= AGE_W'(i_timing.wl) + AGE_W'(13);
+    act_floor_r       <= AGE_W'(i_timing.wl) + AGE_W'(13) + AGE_W'(i_timing.rp);
+  end
+
+  assign pick_bank = {row_pick.rank, row_pick.bg, row_pick.bank};
+  assign col_pick_bank = {o_col_issue.rank, o_col_issue.bg, o_col_issue.bank};
+
+  always_ff @(posedge i_clk) begin
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (!i_rst_n) begin
+        rank_wr_age_r[r] <= '1;
+      end else if (o_col_issue.valid && (o_col_issue.cmd == COL_WR) &&
+                   (o_col_issue.rank == RANK_W'(r))) begin
+        rank_wr_age_r[r] <= AGE_W'(1);
+      end else if (rank_wr_age_r[r] != '1) begin
+        rank_wr_age_r[r] <= rank_wr_age_r[r] + 1'b1;
+      end
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!i_rst_n) begin
+        bank_wr_age_r[b] <= '1;
+      end else if (o_col_issue.valid && (o_col_issue.cmd == COL_WR) &&
+                   (col_pick_bank == bank_idx_t'(b))) begin
+        bank_wr_age_r[b] <= AGE_W'(1);
+      end else if (bank_wr_age_r[b] != '1) begin
+        bank_wr_age_r[b] <= bank_wr_age_r[b] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic same_rank;
+      same_rank = (row_pick.rank == RANK_W'(b / BANKS_PER_RANK));
+      pick_closes[b] = same_rank && (((row_pick.cmd == ROW_PRE) && (pick_bank == bank_idx_t'(b))) ||
+          ((row_pick.cmd == ROW_PRESB) && (row_pick.bank == BANK_W'(b % BANKS_PER_BG))) ||
+          (row_pick.cmd == ROW_PREAB));
+    end
+  end
+
+  a_write_to_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_col_issue.valid && (o_col_issue.cmd == COL_RD) |->
+      (rank_wr_age_r[o_col_issue.rank] >= read_floor_r))
+  else
+    $error(
+        "RD to rank %0d %0d cycles after a WR, before its write data",
+        o_col_issue.rank,
+        rank_wr_age_r[o_col_issue.rank]
+    );
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_write_recovery
+    a_write_to_precharge :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        pick_closes[b] |-> (bank_wr_age_r[b] >= precharge_floor_r))
+    else
+      $error(
+          "precharge of bank %0d %0d cycles after a WR, within its write recovery",
+          b,
+          bank_wr_age_r[b]
+      );
+
+    a_write_to_activate :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (row_pick.cmd == ROW_ACT) && (pick_bank == bank_idx_t'(b)) |->
+        (bank_wr_age_r[b] >= act_floor_r))
+    else
+      $error(
+          "ACT to bank %0d %0d cycles after a WR, within its write recovery", b, bank_wr_age_r[b]
+      );
+  end
 
   a_no_start_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain && !started |->

@@ -10,7 +10,7 @@ module tb_sched;
 
   localparam int NUM_RANKS = 2;
   localparam int SLOTS = 16;
-  localparam int NUM_TESTS = 29;
+  localparam int NUM_TESTS = 34;
   localparam longint NEVER = -64'sd1000000000;
   localparam int DRAIN_LIMIT = 400000;
   localparam longint WATCHDOG_CYCLES = 64'd20000000;
@@ -255,6 +255,9 @@ module tb_sched;
     int caps;
     bit rank0_only;
     bit row_floor;
+    int write_least;
+    int act_ranks;
+    bit trigger_edge;
   } test_t;
 
   test_t test;
@@ -412,6 +415,11 @@ module tb_sched;
   chk_bank_t cb[NUM_BANK_IDX];
   chk_rank_t cr[NUM_RANKS];
 
+  // RDs exactly T_WTR_L after a WR of their bank group, and precharges
+  // exactly T_WR after a WR to their bank
+  int wtr_rd_exact;
+  int wr_pre_exact;
+
   // Rank states of the cycle before, which power control reports
   bit prev_started;
   bit prev_in_sr[NUM_RANKS];
@@ -527,6 +535,7 @@ module tb_sched;
       need({kind, " tRAS"}, d, cb[b].t_act, int'(timing.ras), 1'b0, 1'b0);
       need({kind, " tRTP"}, d, cb[b].t_rd, int'(timing.rtp), 1'b1, 1'b0);
       need({kind, " tWR"}, d, cb[b].t_wr, int'(timing.wr), 1'b1, 1'b0);
+      if (d - cb[b].t_wr == min_clocks(int'(timing.wr), 1'b1, 1'b0)) wr_pre_exact++;
       cb[b].open  = 1'b0;
       cb[b].t_pre = d;
     end else if (cb[b].ap_until >= d) begin
@@ -726,6 +735,9 @@ module tb_sched;
              ((h == g) ? int'(timing.ccd_l) : int'(timing.ccd_s)), 1'b1, 1'b1);
         need((h == g) ? "tWTR_L" : "tWTR_S", d, cr[r].t_wr_bg[h],
              ((h == g) ? int'(timing.wtr_l) : int'(timing.wtr_s)), 1'b1, 1'b1);
+        if (h == g && d - cr[r].t_wr_bg[h] == min_clocks(int'(timing.wtr_l), 1'b1, 1'b1)) begin
+          wtr_rd_exact++;
+        end
       end
       for (int q = 0; q < NUM_RANKS; q++) begin
         if (q != r) begin
@@ -761,7 +773,7 @@ module tb_sched;
           pre_cycle = cb[b].t_act / 4 + longint'(timing.ras);
         end
       end else begin
-        pre_cycle = c + longint'(timing.wr);
+        pre_cycle = c + longint'(int'(timing.wr));
       end
       p = 4 * pre_cycle;
       ap_legal = (p - cb[b].t_act >= min_clocks(int'(timing.ras), 1'b0, 1'b0)) &&
@@ -1358,6 +1370,43 @@ module tb_sched;
     return q;
   endfunction
 
+  // Trigger queue of the tracker at its edge
+  // The stand-in keeps two or three triggers queued, in turns, and counts
+  // every ACT of another requester as a possible trigger for the four stages
+  // of the count pipeline, from the second cycle after its pick. It raises
+  // rh_mitig_only as the tracker does: above three used places, or at three
+  // with a counted ACT in the broadcast. An ACT of the other rank picked
+  // while that ACT is still in the broadcast must then find room, counted
+  // with the triggers queued in its pick cycle.
+  localparam int TRIGGER_TURN = 400;
+  localparam int HIST = 8;
+
+  bit counted_pick[HIST];
+  int edge_acts;
+
+  function automatic int queued_triggers(input longint c);
+    return ((c / TRIGGER_TURN) % 2 == 0) ? 2 : 3;
+  endfunction
+
+  function automatic int counted_between(input longint first, input longint last);
+    int n;
+    n = 0;
+    for (longint c = first; c <= last; c++) begin
+      if (c >= 0 && counted_pick[c%HIST]) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic check_trigger_room();
+    int used;
+    if (!test.trigger_edge || row_issue.cmd != ROW_ACT || rh_row_take) return;
+    used = queued_triggers(cycle) + counted_between(cycle - 3, cycle - 1);
+    if (counted_pick[(cycle-1)%HIST]) edge_acts++;
+    if (used > 3) begin
+      fail($sformatf("ACT counted with %0d trigger places used before it", used));
+    end
+  endtask
+
   task automatic form_aux_requests();
     int b;
     rh_row_nxt = '0;
@@ -1373,6 +1422,13 @@ module tb_sched;
       rh_host_count_nxt[k] = cycle < counted_host_until[k];
     end
 
+    // Trigger queue at its edge, with the pick of this cycle in the broadcast
+    if (test.trigger_edge) begin
+      int used;
+      used = queued_triggers(cycle + 1) + counted_between(cycle - 4, cycle - 1);
+      if (used > 3 || (used == 3 && counted_pick[cycle%HIST])) rh_mitig_only_nxt = 1'b1;
+    end
+
     // Tracker: ACT and PRE pairs on neighbour rows, bank held throughout
     if (rh_job.active) begin
       b = job_bank(rh_job);
@@ -1386,7 +1442,7 @@ module tb_sched;
       b = job_bank(rh_job);
       rh_act_block_nxt[b] = 1'b1;
       rh_hold_ap_nxt[b] = 1'b1;
-      rh_mitig_only_nxt = rh_job.flag;
+      rh_mitig_only_nxt = rh_mitig_only_nxt || rh_job.flag;
       rh_row_nxt.valid = 1'b1;
       rh_row_nxt.cmd = cb[b].open ? ROW_PRE : ROW_ACT;
       rh_row_nxt.addr = job_addr(rh_job);
@@ -1445,8 +1501,8 @@ module tb_sched;
     if (!q.valid || !u_dut.serving || u_dut.rank_asleep[q.addr.rank]) return 1'b0;
     if (col_issue.valid && int'({col_issue.rank, col_issue.bg, col_issue.bank}) == b) return 1'b0;
     if (acts_on(row_issue_port, b)) return 1'b0;
-    if (q.cmd == ROW_ACT && (row_issue_port.cmd == ROW_ACT || (row_issue_port.cmd == ROW_REFSB &&
-                                                               row_issue_port.rank == q.addr.rank))) begin
+    if (q.cmd == ROW_ACT && (row_issue_port.cmd == ROW_ACT || row_issue_port.cmd == ROW_REFSB) &&
+        row_issue_port.rank == q.addr.rank) begin
       return 1'b0;
     end
     if (q.cmd == ROW_ACT) return u_dut.can_act[b];
@@ -1472,6 +1528,11 @@ module tb_sched;
   int counter_checks;
 
   task automatic reset_picks();
+    cross_rank_acts = 0;
+    same_rank_act_gaps = 0;
+    edge_acts = 0;
+    for (int k = 0; k < HIST; k++) counted_pick[k] = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) last_act_pick[r] = NEVER;
     for (int b = 0; b < NUM_BANK_IDX; b++) begin
       act_pick[b] = NEVER;
       pre_pick[b] = NEVER;
@@ -1495,9 +1556,14 @@ module tb_sched;
     endcase
   endfunction
 
+  // ACT picks of two ranks in consecutive cycles, and of one rank two cycles apart
+  int cross_rank_acts;
+  int same_rank_act_gaps;
+  longint last_act_pick[NUM_RANKS];
+
   // Nothing is picked for a bank in the cycle after a row command to it, no
-  // ACT in the cycle after an ACT, and no ACT or REFsb of a rank in the cycle
-  // after its REFsb
+  // ACT of a rank in the cycle after an ACT or REFsb of the rank, and no
+  // REFsb of a rank in the cycle after its REFsb
   task automatic check_mask();
     row_issue_t held;
     held = row_issue_port;
@@ -1516,8 +1582,8 @@ module tb_sched;
           break;
         end
       end
-      if (row_issue.cmd == ROW_ACT && held.cmd == ROW_ACT) begin
-        fail("ACT a cycle after another ACT of the subchannel");
+      if (row_issue.cmd == ROW_ACT && held.cmd == ROW_ACT && row_issue.rank == held.rank) begin
+        fail($sformatf("ACT to rank %0d a cycle after another ACT of the rank", row_issue.rank));
       end
       if ((row_issue.cmd == ROW_ACT || row_issue.cmd == ROW_REFSB) && held.cmd == ROW_REFSB &&
           row_issue.rank == held.rank) begin
@@ -1541,7 +1607,7 @@ module tb_sched;
         fail($sformatf("tRCD count of bank %0d is %0b %0d cycles after its ACT, wanted %0b",
                        b, dut_col_idle[b], cycle - act_pick[b], want_col));
       end
-      ap_window = longint'(timing.ras) + longint'(timing.rtp) + longint'(timing.wr) +
+      ap_window = longint'(timing.ras) + longint'(timing.rtp) + longint'(int'(timing.wr)) +
           longint'(timing.rp) + 2;
       if (cycle - ap_pick[b] > ap_window) begin
         counter_checks++;
@@ -1549,7 +1615,7 @@ module tb_sched;
             cycle - pre_pick[b] >= longint'(timing.rp) &&
             cycle - refsb_pick[b] >= longint'(timing.rfcsb);
         want_pre = cycle - act_pick[b] >= longint'(timing.ras) &&
-            cycle - rd_pick[b] >= longint'(timing.rtp) && cycle - wr_pick[b] >= longint'(timing.wr);
+            cycle - rd_pick[b] >= longint'(timing.rtp) && cycle - wr_pick[b] >= longint'(int'(timing.wr));
         if (u_dut.u_bank_timing.act_idle[b] !== want_act) begin
           fail($sformatf("ACT wait of bank %0d is idle %0b, wanted %0b (ACT %0d, PRE %0d, REFsb %0d cycles ago)",
                          b, u_dut.u_bank_timing.act_idle[b], want_act, cycle - act_pick[b],
@@ -1566,6 +1632,14 @@ module tb_sched;
 
   // Note this cycle's picks, before the checker applies them
   task automatic note_picks();
+    counted_pick[cycle%HIST] = (row_issue.cmd == ROW_ACT) && !rh_row_take;
+    if (row_issue.cmd == ROW_ACT) begin
+      int r;
+      r = int'(row_issue.rank);
+      if (row_issue_port.cmd == ROW_ACT && row_issue_port.rank != row_issue.rank) cross_rank_acts++;
+      if (cycle - last_act_pick[r] == 2) same_rank_act_gaps++;
+      last_act_pick[r] = cycle;
+    end
     for (int b = 0; b < NUM_RANKS * BANKS_PER_RANK; b++) begin
       if (acts_on(row_issue, b)) begin
         case (row_issue.cmd)
@@ -1869,6 +1943,7 @@ module tb_sched;
       end
 
       check_requesters();
+      check_trigger_room();
       check_mask();
       check_counters();
       note_picks();
@@ -1998,6 +2073,24 @@ module tb_sched;
       timing.cksre   = TIMING_W'(rand_range(0, 2));
       timing.cpded   = TIMING_W'(rand_range(0, 2));
     end
+    // Write-to-read and write recovery at the least that the enable allows,
+    // with a long write latency and then with one drawn
+    if (test.write_least == 1) begin
+      reference_timing();
+      timing.wl = 8'd13;
+    end else if (test.write_least == 2) begin
+      timing.wl = TIMING_W'(rand_range(4, 16));
+    end
+    if (test.write_least != 0) begin
+      timing.wtr_s = '0;
+      timing.wtr_l = '0;
+      timing.wr    = '0;
+    end
+
+    // Raise the write timings to the relations that the enable write checks
+    if (int'(timing.wtr_s) < int'(timing.wl) + 3) timing.wtr_s = timing.wl + 8'd3;
+    if (int'(timing.wtr_l) < int'(timing.wl) + 6) timing.wtr_l = timing.wl + 8'd6;
+    if (int'(timing.wr) < int'(timing.wl) + 13) timing.wr = timing.wl + 8'd13;
     if (test.act_spacing) begin
       timing.rrd_s = TIMING_W'(rand_range(0, 1));
       timing.rrd_l = TIMING_W'(rand_range(0, 1));
@@ -2122,6 +2215,8 @@ module tb_sched;
     chk_reset(test.resume);
     reset_picks();
     cmd_seen = 1'b0;
+    wtr_rd_exact = 0;
+    wr_pre_exact = 0;
     rd_col_nxt = '0;
     rd_row_nxt = '0;
     wr_col_nxt = '0;
@@ -2272,7 +2367,7 @@ module tb_sched;
       end
     end
     if (test.pd_idle != 0 && power_downs == 0) fail("no rank ever entered power-down");
-    if (test.rank0_only) begin
+    if (test.rank0_only && test.pd_idle != 0) begin
       $display("  %0d cycles of a rank in power-down beside queued work of another rank", pd_kept);
       if (pd_kept < test.traffic_cycles / 10) begin
         fail($sformatf("only %0d cycles of power-down beside rank-0 traffic", pd_kept));
@@ -2282,6 +2377,22 @@ module tb_sched;
              jobs_done, pullins, pullins_early, PULLIN_WATCH, power_downs);
     $display("  %0d row picks checked against the mask, %0d bank counter checks", mask_checks,
              counter_checks);
+    $display("  %0d RDs exactly T_WTR_L after a WR, %0d precharges exactly T_WR after one",
+             wtr_rd_exact, wr_pre_exact);
+    $display("  %0d ACTs a cycle after an ACT of the other rank, %0d two cycles after one of their own",
+             cross_rank_acts, same_rank_act_gaps);
+    if (test.trigger_edge) begin
+      $display("  %0d counted ACTs picked beside a counted ACT in the broadcast, trigger queue at its edge",
+               edge_acts);
+      if (edge_acts == 0) fail("no counted ACT picked beside a counted ACT in the broadcast");
+    end
+    if (test.act_ranks == 2 && cross_rank_acts == 0) begin
+      fail("no ACTs of the two ranks in consecutive cycles");
+    end
+    if (test.act_ranks != 0 && same_rank_act_gaps == 0) fail("no ACTs of one rank two cycles apart");
+    if (test.write_least != 0 && (wtr_rd_exact == 0 || wr_pre_exact == 0)) begin
+      fail("no RD met T_WTR_L or no precharge met T_WR exactly");
+    end
     active = 1'b0;
     if (errors == 0) begin
       passed++;
@@ -2325,6 +2436,9 @@ module tb_sched;
     t.caps = 0;
     t.rank0_only = 1'b0;
     t.row_floor = 1'b0;
+    t.write_least = 0;
+    t.act_ranks = 0;
+    t.trigger_edge = 1'b0;
     return t;
   endfunction
 
@@ -2478,6 +2592,41 @@ module tb_sched;
     tests[28].row_floor = 1'b1;
     tests[28].one_bank = 1'b1;
     tests[28].aux_rate = 10;
+
+    // A WR followed by a RD of its bank group and by a precharge of its bank,
+    // with T_WTR_S, T_WTR_L and T_WR at the least that the enable allows
+    tests[29] = make_test("write_least_one_bank", 32'h0f1c_0001, 0, 1'b0, 1'b0, 1'b0, 60, 60, 50,
+                          20000);
+    tests[29].write_least = 1;
+    tests[29].one_bank = 1'b1;
+    tests[29].urgent_pre_any = 1'b1;
+    tests[30] = make_test("write_least_drawn", 32'h0f1c_0002, 0, 1'b1, 1'b0, 1'b0, 60, 60, 40,
+                          30000);
+    tests[30].write_least = 2;
+    tests[30].aux_rate = 10;
+
+    // ACTs as close as the timings allow. With traffic on both ranks the
+    // ranks take ACTs in consecutive cycles, and with host traffic on rank 0
+    // alone both queues and the requesters press ACTs of one rank, which
+    // must stay two cycles apart.
+    tests[31] = make_test("act_two_ranks", 32'h0aac_0002, 1, 1'b0, 1'b0, 1'b0, 90, 30, 10, 20000);
+    tests[31].act_spacing = 1'b1;
+    tests[31].act_ranks = 2;
+    tests[31].aux_rate = 10;
+    tests[32] = make_test("act_one_rank", 32'h0aac_0003, 1, 1'b1, 1'b0, 1'b0, 70, 60, 60, 20000);
+    tests[32].act_spacing = 1'b1;
+    tests[32].rank0_only = 1'b1;
+    tests[32].act_ranks = 1;
+    tests[32].aux_rate = 20;
+
+    // ACTs of the two ranks in consecutive cycles while the tracker's trigger
+    // queue holds two or three triggers
+    tests[33] = make_test("act_two_ranks_trigger_edge", 32'h0aac_0004, 1, 1'b0, 1'b0, 1'b0, 90, 30,
+                          10, 20000);
+    tests[33].act_spacing = 1'b1;
+    tests[33].act_ranks = 2;
+    tests[33].aux_rate = 10;
+    tests[33].trigger_edge = 1'b1;
     // Run one test alone when +test=NAME is given
     if (!$value$plusargs("test=%s", only_test)) only_test = "";
     for (int k = 0; k < NUM_TESTS; k++) begin
