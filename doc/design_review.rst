@@ -16,6 +16,9 @@ per-rank PHY idle of power-down and the pull-in rule were reviewed after
 their RTL, which added P1 to P3. The row issue register, the registered
 requests of refresh and power control and the settle registers of the
 derived timing values were reviewed before their RTL, which added T1 to T9.
+The ACT mask per rank with the tracker's count of the broadcast ACT, the
+check of the write timings at enable and the head registers of the
+front-end queues were reviewed before their RTL, which added U1 to U4.
 Each row below gives the failing case in short, its severity,
 the fix taken into the design or the specification, and the test or run that
 covers it. A test named in the last column is in the test plan (the testbench
@@ -537,11 +540,16 @@ the row says otherwise.
        can trigger while the trigger queue is short of room for the ACTs of a
        running neighbor refresh, which then turns into a sweep.
      - medium
-     - A registered ACT masks every ACT of the subchannel in ``t + 1``. This
-       caps a subchannel at one ACT every two cycles and costs the large
-       build 3.8 points of ``perf_rand_read`` (listed in the README).
-     - Scheduler testbench mask checks, top-level ``rh_*`` tests,
-       ``perf_rand_read``.
+     - The tracker raises ``rh_mitig_only`` also in the cycle in which the
+       broadcast carries a counted ACT and three places of the trigger queue
+       are used, so the ACT of ``t`` is counted before an ACT of either rank
+       in ``t + 1`` is picked. The mask after a registered ACT covers the
+       ACTs of its own rank only. (A first fix masked every ACT of the
+       subchannel and cost the large build 3.8 points of
+       ``perf_rand_read``.)
+     - Tracker testbench case ``rank_pair_edge`` and assertion
+       ``a_act_room``, scheduler testbench mask checks, top-level ``rh_*``
+       tests with ``rh_two_rank_acts``, ``perf_rand_read``.
    * - T3
      - An ACT in ``row_issue_r`` is not yet in the bank table when a refresh
        turns forced in ``t + 1``. The refresh forms REFab without PREab and
@@ -602,6 +610,51 @@ the row says otherwise.
      - low
      - Restated.
      - Documents only.
+   * - U1
+     - A push meets a pop while the AR queue holds one entry. A head register
+       loaded from the slot behind the head would take that slot's old
+       contents, because the push writes it only at the end of the cycle, so
+       the splitter would serve a stale AR and never the new one.
+     - high
+     - The head register of the front-end FIFO loads on every pop and while
+       the queue is empty, from the push data when the queue is empty or
+       holds one entry, and from the storage otherwise. An assertion checks
+       the head against a plain queue.
+     - Front-end FIFO testbench (pushes and pops at one entry right after
+       reset), top-level ``read_latency_idle``, ``bursts_all``,
+       ``backpressure`` and ``random_mix``.
+   * - U2
+     - ``T_WL`` 13 and ``T_WTR_L`` 11. An RMW read follows a WR of its line
+       before the write data reaches the DRAM and returns a mix of old and
+       new bytes, which the partial write then writes back. A floor of
+       ``T_WL + 3`` would still leave the read 4 nCK after the burst, where
+       tWTR_L needs 16 nCK.
+     - medium
+     - The write of ``CTRL`` that sets ``ENABLE`` gets ``PSLVERR`` while
+       ``T_WTR_S`` is below ``T_WL + 3``, ``T_WTR_L`` below ``T_WL + 6`` or
+       ``T_WR`` below ``T_WL + 13``, the JEDEC minimums after the write burst.
+       The controller always serves the programmed values.
+     - Top-level ``timing_floor_wtr`` (refusal of each short set, then
+       traffic exactly on the relations) and ``random_timing`` (odd seeds try
+       a short set first), scheduler assertion ``a_write_timings``, device
+       model rule ``WRFLOOR`` in every test.
+   * - U3
+     - Timing floors served by the scheduler would differ from the
+       programmed values that the auto-precharge rule, the drain bound,
+       ``T_MAX`` and the look-ahead flags name.
+     - medium
+     - None needed after U2, because the controller refuses such a set
+       instead of serving a floor.
+     - As U2.
+   * - U4
+     - With the ACT mask per rank, an ACT of rank 0 in ``t`` and of rank 1 in
+       ``t + 1`` is legal, but the specification still asked for two cycles
+       between any two ACTs of a subchannel.
+     - low
+     - The two-cycle floor between ACTs is stated per rank. The device model
+       already checked it per rank.
+     - Device-model self-test, top-level ``row_timing_floor`` and
+       ``rh_two_rank_acts``.
    * - C1
      - With T_RCD longer than T_RAS, an urgent read's ACT and an urgent RMW
        read's PRE close each other's row before either column command,
