@@ -227,7 +227,9 @@ ends. The AXI readies stay low until the controller runs.
 You start the controller as follows:
 
 1. Program the timing and configuration registers while ``CTRL.ENABLE`` is 0.
-2. Write ``CTRL`` with ``ENABLE`` set and ``START_MODE`` chosen.
+2. Write ``CTRL`` with ``ENABLE`` set and ``START_MODE`` chosen. The write
+   gets ``PSLVERR`` and the controller stays disabled if ``T_WTR_S``,
+   ``T_WTR_L`` or ``T_WR`` is too short for ``T_WL`` (see Timing registers).
 3. The controller waits for ``i_phy_init_done``.
 4. In the initialize mode (``START_MODE`` 0) the PHY has initialized the DRAM
    and every bank is closed. The controller runs at once.
@@ -511,11 +513,10 @@ below:
 * ``T_WR`` at least ``T_WL + 13``.
 
 A write to ``CTRL`` that sets ``ENABLE`` while one of these relations does not
-hold gets ``PSLVERR`` and changes nothing, so the controller stays disabled.
-The controller therefore always runs with the programmed values. The
-reference set lies exactly on the three relations. A WR followed by a RD of
-another rank waits ``T_RTRS`` only, which assumes a PHY whose read latency is
-longer than ``T_WL``.
+hold gets ``PSLVERR`` and changes nothing, so the controller stays disabled
+and never runs with such a set. The reference set lies exactly on the three
+relations. A WR followed by a RD of another rank waits ``T_RTRS`` only, which
+assumes a PHY whose read latency is longer than ``T_WL``.
 
 To turn a JEDEC minimum of ``n`` DRAM clocks (``nCK``, with ``tCK`` = 0.78125
 ns and each nanosecond value rounded up to whole clocks) into a register value:
@@ -1288,8 +1289,9 @@ in every access phase, so every access takes two cycles. An access to an
 address not listed reads 0 and gets ``PSLVERR``. A write to a register marked
 *locked* while ``CTRL.ENABLE`` is 1 gets ``PSLVERR`` and changes nothing, and
 so does a write that sets ``CTRL.ENABLE`` while the write timings break their
-relations to ``T_WL`` (see Timing registers). Reserved bits read 0. A write to a read-only register is ignored without
-``PSLVERR``. ``o_apb_pready`` is high in every cycle outside reset.
+relations to ``T_WL`` (see Timing registers). Reserved bits read 0. A write
+to a read-only register is ignored without ``PSLVERR``. ``o_apb_pready`` is
+high in every cycle outside reset.
 
 The following rules complete the table:
 
