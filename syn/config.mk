@@ -32,4 +32,10 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # Hold repair past the flow's buffer cap
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))pnr_hold.tcl
 
+# Repair hold to 10 ps above zero, not to zero. The parasitics of the
+# detailed route took up to 5 ps from hold paths that the estimate after
+# global route had left just clear, on the macro address pins of the write
+# queue. The checks themselves stay at zero.
+export HOLD_SLACK_MARGIN = 10
+
 export NUM_CORES = 2
