@@ -42,7 +42,8 @@ SYN_PACKAGES := rtl/qz_pkg.sv rtl/qz_ecc_pkg.sv
 SYN_BUILDS := large small
 
 .PHONY: synth synth-check synth-unit synth-units $(addprefix synth-,$(SYN_BUILDS)) \
-        pnr pnr-check pnr-report pnr-signoff pnr-figures-check pnr-equiv pnr-equiv-selftest pnr-unit pnr-units
+        pnr pnr-check pnr-report pnr-signoff pnr-figures-check pnr-equiv pnr-equiv-selftest \
+        pnr-synth-unit pnr-unit pnr-units
 
 synth-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -156,10 +157,20 @@ pnr-equiv: pnr-check
 	@$(call EQUIV_RUN,$(PNR_UNIT),$(SYN_DIR)/$(PNR_UNIT),$(PNR_DIR)/$(PNR_RESULTS)/6_final.v,$(PNR_EQUIV_DIR)) \
 	  | tee $(PNR_DIR)/equiv.txt; exit $${PIPESTATUS[0]}
 
+# Synthesize a unit at other values of its parameters (PNR_PARAMS, such as
+# NUM_RANKS=1), for a layout at a reduced size. Give another SYN_DIR, so the
+# full-size results stay.
+PNR_PARAMS ?=
+
+pnr-synth-unit: synth-check
+	@test -n "$(UNIT)" || { echo "pnr: give UNIT=name"; exit 1; }
+	@test -f rtl/$(UNIT).sv || { echo "pnr: no rtl/$(UNIT).sv"; exit 1; }
+	$(call syn_one,$(UNIT),$(SYN_PACKAGES) rtl/$(UNIT).sv -y rtl,$(PNR_PARAMS),$(SYN_DIR)/$(UNIT))
+
 # One unit from RTL to a checked layout and equivalence proof
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr: give UNIT=name"; exit 1; }
-	$(MAKE) --no-print-directory synth-unit UNIT=$(UNIT)
+	$(MAKE) --no-print-directory $(if $(PNR_PARAMS),pnr-synth-unit,synth-unit) UNIT=$(UNIT)
 	$(MAKE) --no-print-directory pnr PNR_UNIT=$(UNIT) PNR_TARGET=finish
 	@status=0; \
 	  $(MAKE) --no-print-directory pnr-signoff PNR_UNIT=$(UNIT) || status=1; \
@@ -167,8 +178,8 @@ pnr-unit:
 	  exit $$status
 
 # Units laid out for sign-off, smallest first
-PNR_UNITS := qz_ecc_enc qz_log_merge qz_adr qz_axi_rd qz_ecc_dec qz_axi_wr qz_regs \
-  qz_recovery qz_rob qz_fe qz_rh
+PNR_UNITS := qz_ecc_enc qz_log_merge qz_adr qz_axi_rd qz_scrub qz_ecc_dec qz_axi_wr qz_regs \
+  qz_recovery qz_rh qz_rob qz_phy_if qz_sched qz_fe qz_rq qz_wq
 
 pnr-units:
 	@failed=""; for unit in $(PNR_UNITS); do \
