@@ -22,7 +22,7 @@ include dv/model/model.mk
 
 .PHONY: all lint lint-verilator lint-slang lint-format elab test mutants model random-long clean adr-during-sweep perf-rh rh-overflow-long tb-long \
         formal formal-long \
-        test-hmatrix test-ecc test-phy-if test-recovery test-wq test-scrub test-sched test-rh test-top test-top-verilator tb-build-sim
+        test-hmatrix test-ecc test-phy-if test-fe-fifo test-recovery test-wq test-scrub test-sched test-rh test-top test-top-verilator tb-build-sim
 
 all: lint elab test
 
@@ -62,7 +62,7 @@ elab:
 SUITE_JOBS ?= 1
 
 test: $(TB_GEN)
-	@SUITE_JOBS=$(SUITE_JOBS) dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-recovery test-wq \
+	@SUITE_JOBS=$(SUITE_JOBS) dv/run_suite.sh test-hmatrix test-ecc test-phy-if test-fe-fifo test-recovery test-wq \
 	  test-scrub test-sched test-rh tb-selftest test-model:2 test-top:runs test-top-verilator:runs
 
 # Parity-check matrix proof
@@ -89,6 +89,9 @@ test-sched:
 
 test-phy-if:
 	$(call SIM_RUN,dv/unit/ecc/tb_qz_phy_if.f,tb_qz_phy_if,$(SEED),qz_phy_if)
+
+test-fe-fifo:
+	$(call SIM_RUN,dv/unit/fe_fifo/tb_qz_fe_fifo.f,tb_qz_fe_fifo,$(SEED),qz_fe_fifo)
 
 # Unit testbench run once per seed, each from a random start state, with the
 # results added up: $(1) name, $(2) file list, $(3) top, $(4) unit, $(5) seeds
