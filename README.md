@@ -63,7 +63,7 @@ flow `dv/mutants/README.rst`, and synthesis and layout are described in
 | Write queue: byte merge, one read-merge-write pipeline with bypass, RMW reads, forwarding, pending-forward counts, slot reuse | write-queue testbench, `same_line_spacing`, `r5_forward_reuse`, `order_*` |
 | FR-FCFS scheduler with look-ahead picks, auto-precharge, watermarks, write-age and starvation caps, RMW reads in both directions, fixed priorities of the refresh, ADR, tracker, recovery, host, scrub and power-down requesters | scheduler testbench, `r2_partial_under_reads`, `r2_partial_only_queue`, performance tests |
 | Row ownership: a row opened by a host queue or the scrubber stays with its request until the column command, so every accepted timing set makes progress, with a progress bound per bank | scheduler testbench, `livelock_rcd_ras`, `random_timing` |
-| Every DRAM timing as a register, checked in DRAM clocks by the device model | every top-level test |
+| Every DRAM timing as a register, checked in DRAM clocks by the device model, and an enable refused while `T_WTR_S`, `T_WTR_L` or `T_WR` is too short for `T_WL` | every top-level test, `timing_floor_wtr`, `random_timing` |
 | All-bank and same-bank refresh with postponement, forced refresh that reserves its banks, and pull-in only on a truly idle rank | scheduler testbench, `r3_refresh_samebank`, `r3_refresh_allbank`, `startup_refresh` |
 | SECDED encode and two-stage decode, retry of uncorrectable reads, poison on RRESP and RUSER, stored poison as a signature codeword | ECC testbench, parity-check matrix proof, `ecc_*` |
 | Recovery engine: provisional corrections held until their line is verified, isolation with line block, wait for issued writes, pattern test, device marking by hardware, hard single-bit faults logged and remembered, reads that wait for an isolation and read again at the end of their own line's isolation, a mark of their rank, or any end once refused | recovery testbench, `r7_alias_stuck_device`, `iso_write_race`, `ecc_case_a`, `dead_device_random`, `two_failing_lines`, `ecc_single_bit`, `iso_queue_full`, `iso_reflip`, `verified_rewait`, host ordering model |
@@ -258,7 +258,7 @@ another state. The rows of `make test`, `make coverage`, `make formal` and
 | Figure | Target | Large build | Small build | Make target |
 |---|---|---|---|---|
 | Sequential 64-byte reads, data-bus efficiency | 90% | 100.0% | 97.3% | `make test` (`perf_seq_read`) |
-| Random reads across all banks, data-bus efficiency | 60% | 91.5% | 94.6% | `make test` (`perf_rand_read`) |
+| Random reads across all banks, data-bus efficiency | 60% | 95.3% | 94.6% | `make test` (`perf_rand_read`) |
 | Read latency of an idle controller, AR handshake to the first R beat and to RLAST, PHY read latency 8 | 20 + 8 and 20 + 8 (large), 20 + 8 and 21 + 8 (small) cycles, as before the row issue register | 28 and 28 cycles | 28 and 29 cycles | `make test` (`read_latency_idle`) |
 | ADR drain of full write queues, random banks: measured against the bound | within the bound | 229 of 24,663 cycles | 302 of 17,671 cycles | `make test` (`adr_full_queue`) |
 | ADR drain of full write queues, one bank per subchannel | within the bound | 2,586 of 24,663 cycles | 2,656 of 17,671 cycles | `make test` (`adr_full_queue`) |
@@ -293,7 +293,6 @@ million cycles.
 | Item | Reason |
 |---|---|
 | Timing at 320 MHz, small build | The row command is now registered in `row_issue_r`, and the large build (+56.7 ps), `qz_subch` (+60.6 ps), `qz_sched` (+156.2 ps) and every other unit meet 3.125 ns with ideal clocks. The small build misses by 89.9 ps (`make synth-small`), from the AR queue of `qz_axi_rd` to its burst splitter's address (40 cells), a path that meets by 486.2 ps when `qz_axi_rd` is synthesized alone. Synthesis stops optimizing once its layout estimate meets the clock (0 ps to spare here), so the ideal-clock slack of a whole build moves by about 100 ps between runs of nearly the same RTL: a trial that formed the burst's size terms before the AR queue gave -139.1 ps on another path (the reorder buffer's candidate register) and was not kept. `syn/README.rst` lists the paths. |
-| Random-read efficiency of the large build | `perf_rand_read` fell from 95.3% to 91.5% on the large build (94.6% on the small build), which is well above the 60% target but more than the point that the row issue register was allowed to cost. A registered ACT masks every ACT of its subchannel for one cycle (review row T2), which caps a subchannel at one ACT every two cycles. A fix that masks only the ACT's rank and lets the tracker count the ACT in `row_bcast` in its mitigation-only flag of the same cycle passed the scheduler testbench, but the tracker's unit testbench still drives the broadcast in the pick cycle and must be re-timed before it can land. |
 | Neighbor-refresh cost on the release RTL | `make perf-rh` ran both windows (20,480,000 cycles) on both builds with no mitigation pair, 0.000% against the 3% target, but on the RTL of commit fc314a8, before the row issue register. It was not run again on the release RTL, where the CI run `perf_rh_cost` covers 0.24% of a window. |
 | ADR drain with every sweep pending | The specification lets a drain finish every running or pending overflow sweep. At the reference timing set the reference model's worst-case drain bound is 54,502 cycles with no sweep pending and 95,928,218 cycles (about 300 ms at 320 MHz) with every sweep pending on the large build (44,296 and 42,928,414 cycles on the small build), which can outlast a platform's hold-up time. `make adr-during-sweep`, with one sweep running and one waiting, measured 2,401,511 cycles against its bound of 3,011,953 on the large build. The drain is not shortened. |
 | Refused reads in a burst of corrections | A read whose isolation request finds the isolation queue (four entries) full is read again at every isolation end of its subchannel, as the specification says. A burst of more corrected lines than the queue holds therefore still costs about one re-read per refused read and isolation. `iso_queue_full` checks that such reads end with their data, not their count. |
@@ -304,5 +303,4 @@ million cycles.
 | CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 30.8 minutes of wall time on a shared 8-core machine, just past the half hour that CI aims at; the run before the row issue register took 23.3 minutes on an idle one. It uses over two hours of processor time, so a 2-core machine would take over an hour. |
 | Equivalence of netlists, gate-level test | The equivalence checker proved the routed netlists of sixteen units equal to their RTL (`make pnr-unit`); the eleven units laid out first were measured on the RTL before the row issue register, which they do not contain. The gate-level runs (`make gate-test`, `make gate-reset`) ran on the small build's netlist. The large build's netlist and netlists after layout were not simulated. |
 | Layout | Sixteen units were laid out unit by unit and proved equal to their RTL (`make pnr-unit`, figures in `syn/README.rst`). Fifteen pass every check. The write queue misses hold at the BC corner by 3.6 ps on three read-address pins of its merge buffer's register-file macros, which the detailed route's wiring pushed past the margin that hold repair left after global route. A layout with the flow's `HOLD_SLACK_MARGIN` of 10 ps passed every check, but it is not the project's setting, and changing the setting means laying every unit out again. `qz_subch` and the whole design (over 40,000 cells) were not laid out as one block. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
-| Timing registers against each other | The timing registers are not checked against each other. With `T_WL` 13 and `T_WTR_L` 11 a read reached the DRAM before the data of an earlier write to the line and returned a mix of old and new bytes. The register values must keep the relations of the JEDEC conversion (for example `T_WTR_L` counts `T_WL`), which the specification gives but nothing enforces. `pipeline_cases` raises the dependent values with `T_WL`, and `random_timing` can draw such a set. |
 | RAM assertions from an unknown start | The assertions of the RAM wrappers and models have no reset condition, so in a four-state run from X they fire in the first reset cycle. `make gate-reset` turns the design's assertions off until reset ends. |
