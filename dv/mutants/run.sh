@@ -14,7 +14,7 @@ set -uo pipefail
 
 # Tests whose unit has joined CI, once its own tests pass
 CI_TESTS=("make test-ecc" "make test-sched" "make test-wq" "make test-phy-if"
-  "make test-scrub" "make test-recovery" "make test-rh"
+  "make test-scrub" "make test-recovery" "make test-rh" "make test-fe-fifo"
   "top:backpressure" "top:bursts_all" "top:decerr" "top:ecc_dead_device" "top:ecc_double_bit"
   "top:ecc_single_bit" "top:map_hash" "top:random_mix" "top:registers" "top:strobes"
   "top:idle_status_reads" "top:scrub_corrects" "top:adr_full_queue"
