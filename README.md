@@ -271,9 +271,9 @@ another state. The rows of `make test`, `make coverage`, `make formal` and
 | Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,086), 99.4% of branches (1,250 of 1,258), 92 of 92 cover points | | `make coverage` |
 | Formal proofs | all pass | 10 of 10 jobs passed (one full proof, nine bounded) | | `make formal` |
 | Mutant rows | every row killed, proved equivalent or waived | 61 of 61 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
-| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +56.7 ps, 696,391 cells | -89.9 ps, 294,311 cells | `make synth-large`, `make synth-small` |
-| Same runs, synthesis estimate with layout effects | 0 ps or more | +19 ps | 0 ps | `make synth-large`, `make synth-small` |
-| Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets: `qz_subch` +60.6 ps, `qz_sched` +156.2 ps, `qz_rq` +98.4 ps, `qz_wq` +127.0 ps, the others as in `syn/README.rst` | | `make synth-unit UNIT=...` |
+| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +100.7 ps, 693,016 cells | +100.0 ps, 291,877 cells | `make synth-large`, `make synth-small` |
+| Same runs, synthesis estimate with layout effects | 0 ps or more | +41 ps | +9 ps | `make synth-large`, `make synth-small` |
+| Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets but `qz_subch` (-76.6 ps, see Known issues): `qz_sched` +87.9 ps, `qz_rq` +98.4 ps, `qz_wq` +127.0 ps, `qz_rh` +13.0 ps, `qz_fe` +22.1 ps, the others as in `syn/README.rst` | | `make synth-units`, `make synth-unit UNIT=...` |
 | Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 15 of 16 units pass: the front end, reorder buffer, AXI units, ECC encoder and decoder, registers, ADR, recovery engine, tracker and log merge, and at the release RTL the scheduler, read queue, scrubber and PHY interface. The write queue is routed and proved equivalent but misses hold at BC by 3.6 ps. Figures in `syn/README.rst` | | `make pnr-unit UNIT=...`, `make pnr-units` |
 | Gate-level runs of the small build's netlist | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make gate-test`, `make gate-reset` |
 | Protocol models (not RTL) | all pass | 11 passed, 0 failed | | `make model` |
@@ -292,7 +292,7 @@ million cycles.
 
 | Item | Reason |
 |---|---|
-| Timing at 320 MHz, small build | The row command is now registered in `row_issue_r`, and the large build (+56.7 ps), `qz_subch` (+60.6 ps), `qz_sched` (+156.2 ps) and every other unit meet 3.125 ns with ideal clocks. The small build misses by 89.9 ps (`make synth-small`), from the AR queue of `qz_axi_rd` to its burst splitter's address (40 cells), a path that meets by 486.2 ps when `qz_axi_rd` is synthesized alone. Synthesis stops optimizing once its layout estimate meets the clock (0 ps to spare here), so the ideal-clock slack of a whole build moves by about 100 ps between runs of nearly the same RTL: a trial that formed the burst's size terms before the AR queue gave -139.1 ps on another path (the reorder buffer's candidate register) and was not kept. `syn/README.rst` lists the paths. |
+| Timing at 320 MHz, `qz_subch` alone | Both builds meet 3.125 ns with ideal clocks (+100.7 ps large, +100.0 ps small) and so does every unit synthesized alone but `qz_subch`, which misses by 76.6 ps (`make synth-unit UNIT=qz_subch`) from the bank table's registered column command (`u_sched.u_bank_timing.col_prev_r`) through the write queue's pick to its age matrix (`u_wq.u_pick.u_age.older_r`, 30 cells). Its layout estimate meets by 25 ps, and the same path meets in the large build, which holds two of the unit. It met by 60.6 ps before the ACT mask per rank and was not worked on again. `qz_rh` (+13.0 ps) and `qz_fe` (+22.1 ps) meet with little to spare. `syn/README.rst` lists the paths. |
 | Neighbor-refresh cost on the release RTL | `make perf-rh` ran both windows (20,480,000 cycles) on both builds with no mitigation pair, 0.000% against the 3% target, but on the RTL of commit fc314a8, before the row issue register. It was not run again on the release RTL, where the CI run `perf_rh_cost` covers 0.24% of a window. |
 | ADR drain with every sweep pending | The specification lets a drain finish every running or pending overflow sweep. At the reference timing set the reference model's worst-case drain bound is 54,502 cycles with no sweep pending and 95,928,218 cycles (about 300 ms at 320 MHz) with every sweep pending on the large build (44,296 and 42,928,414 cycles on the small build), which can outlast a platform's hold-up time. `make adr-during-sweep`, with one sweep running and one waiting, measured 2,401,511 cycles against its bound of 3,011,953 on the large build. The drain is not shortened. |
 | Refused reads in a burst of corrections | A read whose isolation request finds the isolation queue (four entries) full is read again at every isolation end of its subchannel, as the specification says. A burst of more corrected lines than the queue holds therefore still costs about one re-read per refused read and isolation. `iso_queue_full` checks that such reads end with their data, not their count. |
