@@ -4,7 +4,7 @@ Design review
 The architecture was reviewed before design work by reviewers who had no part
 in it. They worked concrete cases through the plan and reported only faults
 they could show with a failing case. A second review of the plan added the
-cases D1 to D6, and the tests and the synthesis runs found V1 to V6 in
+cases D1 to D6, and the tests and the synthesis runs found V1 to V8 in
 the design as built. The extension with the recovery engine, the scrubber,
 the row-hammer tracker and the ADR drain with power-down was reviewed in the
 same way before its RTL, which added E1 to E17. The fixes that followed a
@@ -20,20 +20,22 @@ The ACT mask per rank with the tracker's count of the broadcast ACT, the
 check of the write timings at enable and the head registers of the
 front-end queues were reviewed before their RTL, which added U1 to U4.
 Each row below gives the failing case in short, its severity,
-the fix taken into the design or the specification, and the test or run that
-covers it. A test named in the last column is in the test plan (the testbench
-README), and every test and run named there passes in ``make test`` unless
-the row says otherwise.
+the fix taken into the design or the specification, the test or run that
+covers it and its result at the release RTL. A test named in the table is in
+the test plan (the testbench README). A result of pass means that every test
+and proof named in the row passed in the CI run of the release (``make
+test``, ``make formal``), and a run outside CI gives its own result.
 
 .. list-table::
    :header-rows: 1
-   :widths: 5 35 7 30 23
+   :widths: 5 31 7 27 20 10
 
    * - ID
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Result
    * - R1
      - Two partial writes merge into one write-queue slot in consecutive
        cycles. The RAM has no write mask, so the second read-merge-write reads
@@ -46,6 +48,7 @@ the row says otherwise.
      - Write-queue testbench case "R1: byte writes at spacings 0..4 around an
        RMW fill". Write-queue pipeline model. Top-level tests
        ``same_line_spacing`` and ``order_bypass``.
+     - Pass
    * - R2
      - A partial write waits for its RMW read, a read of the line waits for
        the merge, and the scheduler stays in read mode below the watermark. Or
@@ -55,6 +58,7 @@ the row says otherwise.
        waits on the entry. A write-age cap forces write mode.
      - Top-level tests ``r2_partial_under_reads`` and ``r2_partial_only_queue``,
        each with a cycle bound.
+     - Pass
    * - R3
      - Refresh precharges one bank index bank group by bank group, and host
        ACTs reopen the first banks before REFsb is eligible, so the refresh
@@ -66,6 +70,7 @@ the row says otherwise.
        same-bank and then all-bank refresh. Top-level tests
        ``r3_refresh_samebank`` and ``r3_refresh_allbank``, checked by the
        device model.
+     - Pass
    * - R4
      - A row at the threshold triggers a neighbor refresh on every later ACT,
        because shared counters are never decremented, and the mitigations
@@ -76,6 +81,7 @@ the row says otherwise.
      - Tracker unit testbench (``make test-rh``), victim limit checked on
        every ACT. Top-level tests ``rh_double_sided_long`` and
        ``rh_many_sided``, checked by the device model.
+     - Pass
    * - R5
      - A read marked to forward from write entry E waits for the RAM read port
        while E is freed and reused for another line, and the forward returns
@@ -86,6 +92,7 @@ the row says otherwise.
      - Write-queue testbench case "R5: drain with read-backs while the RAM
        read port is busy". Both ordering models. Top-level tests
        ``r5_forward_reuse``, ``order_fwd_count`` and ``order_host_fwd_count``.
+     - Pass
    * - R6
      - A mitigation holds a bank when ADR arrives, drain mode runs only writes,
        and a queued write to that bank never issues.
@@ -94,6 +101,7 @@ the row says otherwise.
        a held bank, and the drain bound counts them.
      - Top-level test ``adr_during_mitigation``, with the drain bound printed
        beside the measured drain.
+     - Pass
    * - R7
      - A stuck device disturbs one beat of a sparse line, the error aliases to
        a single-bit syndrome of another device, and wrong data returns as
@@ -103,6 +111,7 @@ the row says otherwise.
        verified by the isolation test before release.
      - Top-level test ``r7_alias_stuck_device``: no aliased line returns as
        OKAY and the stuck device ends marked.
+     - Pass
    * - R8
      - A device dies, an acknowledged partial write's RMW read fails during
        another line's isolation, the write is dropped, and after the mark the
@@ -115,6 +124,7 @@ the row says otherwise.
        ``dead_device_random`` and ``two_failing_lines`` (reads that wait
        during an isolation recover), and the write-queue testbench's
        isolation cases.
+     - Pass
    * - R9
      - A row takes almost the threshold of ACTs before and after a window
        reset, so its neighbors see nearly twice the threshold.
@@ -126,6 +136,7 @@ the row says otherwise.
        with the device model's refresh window shortened as the test plan
        says. Tracker unit testbench, tests ``window_roll`` and
        ``epoch_wrap``.
+     - Pass
    * - R10
      - A reset in mid-traffic leaves read data in flight that is matched to
        the first new read. After a power loss the ranks are in self-refresh
@@ -137,6 +148,7 @@ the row says otherwise.
      - Top-level tests ``reset_mid_traffic``, ``start_first_cycle`` and
        ``adr_resume`` (ADR, power loss, resume start mode, journal read
        back).
+     - Pass
    * - R11
      - With a tag waiting for its predecessor to finish and a registered flag,
        a single-ID sequential stream returns a line every other cycle.
@@ -144,6 +156,7 @@ the row says otherwise.
      - A tag is eligible once its predecessor's last beat has left the RAM,
        and a two-line output FIFO absorbs RREADY.
      - Top-level test ``perf_seq_read`` (one ID, one line per cycle on R).
+     - Pass
    * - D1
      - A read of a line with a soft error issues, a full write to the line is
        acknowledged and written, and the recovery of the earlier read restores
@@ -154,6 +167,7 @@ the row says otherwise.
        that read.
      - Top-level test ``iso_write_race``. Host ordering model, with its
        counterexample run that removes the wait for issued writes.
+     - Pass
    * - D2
      - One stuck cell gives a corrected line, the pattern test fails in that
        device only, the device is marked, and erasure decoding later turns a
@@ -163,6 +177,7 @@ the row says otherwise.
        single-bit fault and releases the data without a mark.
      - Top-level test ``ecc_case_a``: a hard single-bit fault record, no
        mark, and a later single-bit error in another device corrected.
+     - Pass
    * - D3
      - A line stored poisoned by a check-bit pattern loses the pattern when a
        device of its rank is marked later, and erasure decoding returns wrong
@@ -172,6 +187,7 @@ the row says otherwise.
        signature, recognized after normal or erasure decoding.
      - ECC testbench (poison with a dead marked device). Top-level tests
        ``ecc_stored_poison`` and ``ecc_signature_write``.
+     - Pass
    * - D4
      - A device dies before it is marked, an ADR drain skips isolation for a
        failed RMW read and writes the line poisoned, destroying bytes that
@@ -182,6 +198,7 @@ the row says otherwise.
        bytes are discarded.
      - Top-level test ``adr_dead_device_rmw``: both writes read back after
        resume.
+     - Pass
    * - D5
      - Once more than 16 rows reach the threshold, each eviction from the
        recent-aggressor table triggers the next, the bank stays held and an
@@ -193,6 +210,7 @@ the row says otherwise.
      - Top-level test ``rh_table_overflow``. Tracker unit testbench, test
        ``table_overflow``. ``rh_table_overflow_long`` (outside CI) measured a
        whole sweep of 1.21 million cycles.
+     - Pass; long run RHLONG
    * - D6
      - A slot whose RMW read is outstanding is completed by a host write,
        written and freed, reused by another line, and the late RMW data fills
@@ -202,12 +220,14 @@ the row says otherwise.
        returned and been discarded.
      - Write-queue testbench, slot 5 case. Both ordering models. Top-level
        tests ``ecc_case_b``, ``order_rmw_hold`` and ``order_host_rmw_hold``.
+     - Pass
    * - V1
      - A line whose data equals the poison signature reads as poison from DRAM
        but as clean data when the read is answered from the write queue.
      - medium
      - Forwarded lines are compared with the signature too.
      - Top-level test ``ecc_signature_write``.
+     - Pass
    * - V2
      - ``STATUS.IDLE`` rises while the write data of the last WR is still
        waiting for ``T_WL``, so software that injects faults or changes
@@ -216,6 +236,7 @@ the row says otherwise.
      - Idle also requires the PHY interface to hold no command, no write data
        and no outstanding read.
      - Top-level tests ``idle_status`` and ``ecc_double_bit``.
+     - Pass
    * - V3
      - The beats of a FIXED write were sent to the write queue one by one, so
        a concurrent read could see a middle beat's value, which is neither the
@@ -223,6 +244,7 @@ the row says otherwise.
      - medium
      - The beats of a FIXED burst are combined into one line write.
      - Top-level tests ``fixed_write_combine`` and ``random_mix`` (seed 103).
+     - Pass
    * - V4
      - An auto-precharge closes a bank without a row broadcast. A read whose
        row-hit bit stayed set waited for a RD that could not issue and never
@@ -230,6 +252,7 @@ the row says otherwise.
      - high
      - A row-hit bit counts only while the bank table shows the bank open.
      - Top-level test ``ecc_retry_latency``.
+     - Pass
    * - V5
      - A queue picked with the eligibility of the current cycle, so after
        every CAS no candidate was picked in the next cycle and reads issued
@@ -239,6 +262,7 @@ the row says otherwise.
        exact check in the issue cycle.
      - Scheduler testbench case ``read_stream``. Top-level test
        ``perf_seq_read``.
+     - Pass
    * - V6
      - The reorder-buffer pick, the scheduler's issue-to-timer path and the
        loop from the bank timers to the queue picks missed 3.125 ns in
@@ -250,6 +274,7 @@ the row says otherwise.
      - ``make synth-unit UNIT=qz_rob`` now meets the clock with 153.2 ps to
        spare. The whole build still misses on other paths (known issue,
        ``syn/README.rst``).
+     - Meets alone by 153.2 ps at the release RTL
    * - E1
      - Line L is stored poisoned. A partial write to L merges over the
        signature after a clean RMW read, is written as normal data, and the
@@ -260,6 +285,7 @@ the row says otherwise.
        poison.
      - Top-level test ``ecc_stored_poison`` (partial write over a poisoned
        line reads back as poison).
+     - Pass
    * - E2
      - A dead device aliases to a single-bit correction of a device with a
        stuck cell. The pattern test fails both devices and the miscorrected
@@ -267,6 +293,7 @@ the row says otherwise.
      - high
      - Several failing devices store the poison signature whatever step 2 gave.
      - Recovery unit testbench (``make test-recovery``), two failing devices.
+     - Pass
    * - E3
      - A reset during the pattern steps leaves all zeros in the line, a valid
        codeword, so the line later reads as zero data with OKAY.
@@ -276,6 +303,7 @@ the row says otherwise.
        ``make test``.
      - Parity-check matrix proof (``make test``). Top-level test
        ``reset_states`` (reset during an isolation).
+     - Pass
    * - E4
      - ADR during the resume start-up, after the first SRX and before RUNNING,
        raises o_adr_done at once with a rank out of self-refresh.
@@ -283,6 +311,7 @@ the row says otherwise.
      - The shortcut for a controller that has not started applies only before
        its first command. After an SRX the drain waits T_XS and sends SRE.
      - Top-level test ``adr_special``.
+     - Pass
    * - E5
      - Four host ACTs in four cycles each reach the threshold while the trigger
        queue shows five free places, because no verdict is out yet, and the
@@ -291,6 +320,7 @@ the row says otherwise.
      - The free places are counted less the ACTs whose verdict is pending.
      - Tracker unit testbench, tests ``queue_pressure`` and ``cascade``, with
        the queue assertion.
+     - Pass
    * - E6
      - Rows 8 and 4096 share both hashes. Once row 8 is in the table, row 4096
        starts above the threshold and never triggers under the wording "brings
@@ -301,12 +331,14 @@ the row says otherwise.
        one-to-one.
      - Tracker unit testbench, test ``collisions``. Top-level test
        ``rh_decoy_flood``.
+     - Pass
    * - E7
      - RH_THRESHOLD of 1 to 3 makes every neighbor refresh trigger more than it
        clears, so mitigation never ends and an ADR drain never finishes.
      - medium
      - Small values act as a minimum, now 24 with the trigger margin of V7.
      - Tracker unit testbench, test ``low_threshold``.
+     - Pass
    * - E8
      - Pending sweeps of several banks make the drain far longer than the one
        sweep that the bound counted.
@@ -315,6 +347,7 @@ the row says otherwise.
        them all, with 32 per rank as the worst case.
      - Top-level test ``adr_during_mitigation``. The drain bound of the
        reference model counts every pending sweep.
+     - Pass
    * - E9
      - A sweep takes 65,536 times T_RAS + T_RP plus the refreshes of the rank,
        not 65,536 times T_RC.
@@ -323,6 +356,7 @@ the row says otherwise.
        refresh stretch.
      - ``rh_table_overflow_long`` (outside CI) measured the sweep at 1.21
        million cycles.
+     - RHLONG
    * - E10
      - The drain bound depends on the PHY read latency, which no register
        gives, and a drain can owe an isolation for every RMW read.
@@ -331,6 +365,7 @@ the row says otherwise.
        the running, the queued and one isolation per RMW read.
      - Top-level test ``adr_full_queue``, which prints the bound and its
        terms.
+     - Pass
    * - E11
      - A registered PRE of the tracker whose bank a forced REFab closed is
        never taken and the bank stays held.
@@ -339,6 +374,7 @@ the row says otherwise.
        dropping a PRE of a closed bank and turning a column request back into
        an ACT.
      - Scheduler testbench (``make test-sched``) and tracker unit testbench.
+     - Pass
    * - E12
      - Software marks device 1 during an isolation's pattern steps, and the
        isolation then marks device 3 over it.
@@ -346,6 +382,7 @@ the row says otherwise.
      - Before marking, the isolation reads the mark again and skips if one is
        set.
      - Recovery unit testbench.
+     - Pass
    * - E13
      - A mark that takes effect between the two data cycles of a line mixes
        normal and erasure decoding and releases an aliased correction.
@@ -353,6 +390,7 @@ the row says otherwise.
      - The mark is sampled with the first data cycle and kept for the line.
      - PHY-interface testbench (``make test-phy-if``). Top-level test
        ``mark_in_flight``.
+     - Pass
    * - E14
      - A line with a hard single-bit fault needs an isolation on every read, so
        a few such lines keep the isolation queue full and reads behind them get
@@ -362,6 +400,7 @@ the row says otherwise.
        matching correction at once.
      - Top-level test ``ecc_case_a`` (one isolation, then the known hard
        fault is released at once).
+     - Pass
    * - E15
      - A reset between the SRE of two ranks leaves one rank in self-refresh and
        one awake, and neither start mode is legal.
@@ -369,6 +408,7 @@ the row says otherwise.
      - CTRL.AWAKE_RANKS names the ranks that get no SRX in the resume mode.
      - Top-level test ``adr_special``. Scheduler testbench, resume start with
        awake ranks.
+     - Pass
    * - E16
      - RH_WINDOW equal to tREFW lets a victim see more than the threshold when
        refreshes are postponed and pulled in.
@@ -376,6 +416,7 @@ the row says otherwise.
      - RH_WINDOW must be at least tREFW plus (POSTPONE + PULLIN) times T_REFI.
        The reset value meets it.
      - Specification only. The reset value of ``RH_WINDOW`` meets the rule.
+     - Documents only
    * - E17
      - A reset clears the tracker while the DRAM keeps its rows, so a row can
        take almost twice the threshold across the reset.
@@ -383,6 +424,7 @@ the row says otherwise.
      - The limit is specified to hold from tREFW after the tracker starts.
      - Specification only. Top-level tests that reset in mid-traffic keep
        their traffic away from rows near the threshold.
+     - Documents only
    * - V7
      - A row at the threshold waits in the trigger queue while the queued
        refreshes of its neighbors activate it, or its bank waits for a sweep
@@ -395,6 +437,7 @@ the row says otherwise.
        thresholds below 24 act as 24 so the trigger point stays at 16 or more.
      - Tracker unit testbench (``make test-rh``), every test and seed, with
        the victim limit checked at RH_THRESHOLD.
+     - Pass
    * - S1
      - A host read past STARVE_CAP and a write past WRITE_AGE_CAP go to other
        rows of one bank, with T_RCD 12 and T_RAS 11. The direction turns every
@@ -412,6 +455,7 @@ the row says otherwise.
        the fix, so it does not tell them apart). Top-level tests
        ``livelock_rcd_ras`` and ``random_timing``. Assertion ``a_bank_progress`` per
        bank in ``qz_sched``.
+     - Pass
    * - S2
      - An ADR finds a bank open on a row that a held host read hits, and the
        full write queue needs other rows of that bank. No write may precharge
@@ -422,6 +466,7 @@ the row says otherwise.
        rule nor for auto-precharge.
      - Scheduler testbench case ``drain_behind_read_hit`` (a drain took about
        58,000 cycles before the fix and 614 after).
+     - Pass
    * - S3
      - The scrubber owns a row and a host read to that row issues first. No
        queue entry hits the row, so the host RD carries auto-precharge and
@@ -431,6 +476,7 @@ the row says otherwise.
      - A column command to a bank whose row the scrubber owns carries no
        auto-precharge.
      - No test of its own. The scrub tests pass.
+     - Scrub tests pass
    * - S4
      - A read that has lost its row waits behind another row kept open by a
        write-queue hit until STARVE_CAP or WRITE_AGE_CAP runs out. That is up
@@ -439,6 +485,7 @@ the row says otherwise.
      - low
      - The bound adds the larger of the two caps once.
      - Specification only, with the progress assertion ``a_bank_progress``.
+     - Documents and assertion; pass
    * - S5
      - The specification says that a new trigger needs 16 ACTs of one row. A
        decoy row whose hashed counters are already at the trigger point
@@ -448,6 +495,7 @@ the row says otherwise.
      - The argument is restated: the triggering row then sits in the table,
        or its bank has been swept, so its next ACT does not trigger.
      - Specification only.
+     - Documents only
    * - Q1
      - A read released with its verified bit by the isolation of its line reads
        again, gets an uncorrectable pair after a device fails and waits again.
@@ -460,6 +508,7 @@ the row says otherwise.
      - Top-level test ``verified_rewait``, and the assertion in both queues
        that a correction is released only after an isolation of its line ended
        within its wait.
+     - Pass
    * - Q2
      - A refused read is released by an unrelated isolation end, reads again
        and merges its request. Its refused bit is never cleared, so each
@@ -470,6 +519,7 @@ the row says otherwise.
        request register. A release also clears the register's entry index.
      - Top-level tests ``ecc_single_bit`` (RDs per line and ``CE_COUNT``
        within the bound of the Waiting reads section) and ``iso_queue_full``.
+     - Pass
    * - Q3
      - The isolation queue is full and drops a host request, but the recovery
        engine has no refusal output. The read waits for an isolation of its
@@ -482,6 +532,7 @@ the row says otherwise.
      - Recovery-engine assertions ``a_refused_not_queued`` and
        ``a_taken_queued``, recovery testbench, top-level test
        ``iso_queue_full``.
+     - Pass
    * - Q4
      - A WR read-out and a discarded RMW return free two write-queue slots in
        one cycle. A per-rank count that takes one decrement per cycle stays
@@ -491,6 +542,7 @@ the row says otherwise.
        entry per cycle, which the specification now states.
      - Assertion that each rank's count equals the valid entries of that
        rank, in every test.
+     - Pass
    * - Q5
      - The per-rank pending outputs drive power-down, but the power-down text
        of the same tree still has any request wake every rank.
@@ -500,6 +552,7 @@ the row says otherwise.
      - Both texts landed together. Top-level tests ``power_down`` and
        ``power_down_per_rank``, scheduler testbench case
        ``power_down_rank0_only``.
+     - Pass
    * - P1
      - An ADR wakes rank 1, rank 0 drains for longer than PD_IDLE, and rank 1
        gets PDE again during the drain. A reset then leaves rank 1 in
@@ -508,6 +561,7 @@ the row says otherwise.
      - None needed in the RTL, because power control requests no PDE while
        the drain runs. The specification now says so.
      - Power control's PDE condition. No test drives a reset in that state.
+     - Not tested
    * - P2
      - After a WR to rank 1 the interface specification allowed a pull-in
        counted from the last read, the microarchitecture from the last host
@@ -516,6 +570,7 @@ the row says otherwise.
      - The interface specification counts from the last host command, as the
        design does.
      - Specification only.
+     - Documents only
    * - P3
      - The interface specification called a rank busy while a queued request
        asks for it, the microarchitecture while a candidate or row hit names
@@ -524,6 +579,7 @@ the row says otherwise.
      - The interface specification takes the microarchitecture's rule, which
        the design applies. The postponement limit holds either way.
      - Specification only. The refresh-debt proof of ``make formal``.
+     - Proof passes (``make formal``)
    * - T1
      - ``REF.SAMEBANK`` set. A REFsb is picked in cycle ``t`` and an ACT of
        another bank index of the same rank in ``t + 1``, when the rank timing
@@ -534,6 +590,7 @@ the row says otherwise.
        ``t + 1``.
      - Scheduler testbench ``row_floor_samebank`` (mask checks), top-level
        ``row_timing_floor`` (device-model floor and ``T_REFSBRD`` checks).
+     - Pass
    * - T2
      - The tracker counts an ACT one cycle later than before, and the mask
        covered the ACT's own rank only. An ACT of the other rank in ``t + 1``
@@ -550,6 +607,7 @@ the row says otherwise.
      - Tracker testbench case ``rank_pair_edge`` and assertion
        ``a_act_room``, scheduler testbench mask checks, top-level ``rh_*``
        tests with ``rh_two_rank_acts``, ``perf_rand_read``.
+     - Pass
    * - T3
      - An ACT in ``row_issue_r`` is not yet in the bank table when a refresh
        turns forced in ``t + 1``. The refresh forms REFab without PREab and
@@ -559,6 +617,7 @@ the row says otherwise.
        bank table's open flags, which then hold the ACT.
      - Scheduler testbench, the scheduler checker bound in every top-level
        test (``a_ref_timing``), ``row_timing_floor``.
+     - Pass
    * - T4
      - The tracker forms its next request from a bank table that still shows
        its own ACT as not issued, drops its own PRE as stale, and leaves a
@@ -569,6 +628,7 @@ the row says otherwise.
        request is formed from a table that shows the command.
      - Top-level ``rh_*``, ``scrub_*`` and isolation tests, tracker
        assertion ``a_take_issued``.
+     - Pass
    * - T5
      - The tracker tells its own sweep ACTs from the take. With the take a
        cycle before the broadcast, a host ACT could pass as a sweep ACT and
@@ -577,6 +637,7 @@ the row says otherwise.
      - Fixed by the registered row takes of T4, which meet ``row_bcast`` in
        the same cycle as before.
      - Top-level ``rh_many_sided``, ``rh_decoy_flood``, ``rh_table_overflow``.
+     - Pass
    * - T6
      - A kept read candidate in write mode passes its check but never issues
        and, if the row slot took the same-bank block from the checks, would
@@ -586,6 +647,7 @@ the row says otherwise.
        column takes, which follow the direction, the drain and the read
        credit.
      - Top-level ``adr_*`` and ``livelock_rcd_ras``.
+     - Pass
    * - T7
      - A read queue's ACT picked in the cycle before ``drain`` rises sets its
        row owner from ``row_issue_r`` in the first drain cycle, so the owner
@@ -594,6 +656,7 @@ the row says otherwise.
      - Read and scrub owners stop counting from the first cycle of a drain and
        are not set during it.
      - Top-level ``reset_states`` (small build), ``adr_*``.
+     - Pass
    * - T8
      - A settle chain behind the subchannel's entry registers settles one
        cycle after the enable is seen.
@@ -602,6 +665,7 @@ the row says otherwise.
        reaches it, with an assertion, and the specification says so.
      - Top-level ``pipeline_cases`` (timing write in the access before
        enable).
+     - Pass
    * - T9
      - Five statements of the documents contradicted the change (the
        recovery engine's table after a take, exact eligibility, the row
@@ -610,6 +674,19 @@ the row says otherwise.
      - low
      - Restated.
      - Documents only.
+     - Documents only
+   * - V8
+     - The tracker's request changes between a sweep and a neighbor refresh
+       in the cycle in which its take arrives. The take was credited to the
+       new request, so a sweep ACT was counted as the refresh's and the
+       neighbor refresh moved on without its ACT. Found by the re-timed
+       tracker testbench and the top-level ``rh_two_rank_sweep``.
+     - high
+     - The take is applied to the owner and command of the request of the
+       pick cycle, kept in registers.
+     - Tracker testbench (``make test-rh``), top-level ``rh_two_rank_sweep``,
+       ``make adr-during-sweep`` (outside CI).
+     - Pass; ADRSWEEP
    * - U1
      - A push meets a pop while the AR queue holds one entry. A head register
        loaded from the slot behind the head would take that slot's old
@@ -623,6 +700,7 @@ the row says otherwise.
      - Front-end FIFO testbench (pushes and pops at one entry right after
        reset), top-level ``read_latency_idle``, ``bursts_all``,
        ``backpressure`` and ``random_mix``.
+     - Pass
    * - U2
      - ``T_WL`` 13 and ``T_WTR_L`` 11. An RMW read follows a WR of its line
        before the write data reaches the DRAM and returns a mix of old and
@@ -638,6 +716,7 @@ the row says otherwise.
        traffic exactly on the relations) and ``random_timing`` (odd seeds try
        a short set first), scheduler assertion ``a_write_timings``, device
        model rule ``WRFLOOR`` in every test.
+     - Pass
    * - U3
      - Timing floors served by the scheduler would differ from the
        programmed values that the auto-precharge rule, the drain bound,
@@ -646,6 +725,7 @@ the row says otherwise.
      - None needed after U2, because the controller refuses such a set
        instead of serving a floor.
      - As U2.
+     - Not applicable
    * - U4
      - With the ACT mask per rank, an ACT of rank 0 in ``t`` and of rank 1 in
        ``t + 1`` is legal, but the specification still asked for two cycles
@@ -655,6 +735,7 @@ the row says otherwise.
        already checked it per rank.
      - Device-model self-test, top-level ``row_timing_floor`` and
        ``rh_two_rank_acts``.
+     - Pass
    * - C1
      - With T_RCD longer than T_RAS, an urgent read's ACT and an urgent RMW
        read's PRE close each other's row before either column command,
@@ -667,6 +748,7 @@ the row says otherwise.
      - Scheduler testbench ``rcd_over_ras_one_bank``, top-level tests
        ``livelock_rcd_ras`` and ``random_timing``, assertion
        ``a_bank_progress``.
+     - Pass
    * - C2
      - Every waiting read of a subchannel is read again when any isolation
        ends. Forty flipped lines gave a CE_COUNT of 422.
@@ -678,6 +760,7 @@ the row says otherwise.
      - Top-level tests ``ecc_single_bit`` (RDs per line and CE_COUNT within
        the bound), ``iso_queue_full``, ``two_failing_lines``,
        ``dead_device_random``, ``make model``.
+     - Pass
    * - C3
      - A rank enters power-down only when both queues of its subchannel are
        empty, and any request wakes every rank of the subchannel.
@@ -686,6 +769,7 @@ the row says otherwise.
        the reads and write data of each rank (rows Q4, Q5, P1).
      - Top-level tests ``power_down`` and ``power_down_per_rank``,
        scheduler testbench ``power_down_rank0_only``.
+     - Pass
    * - C4
      - The isolation request register, the blocked-line flags, the candidate
        checks, the row issue and the record buffer are written several times.
@@ -695,6 +779,7 @@ the row says otherwise.
        for the row issue. The README lists what the duplicates tool still
        finds.
      - Every unit testbench and top-level test.
+     - Pass
    * - C5
      - Assertions restate the expression they check, for example
        ``a_queue_no_overflow`` of the recovery engine and
@@ -705,6 +790,7 @@ the row says otherwise.
        write, an isolation or a mitigation is pending.
      - Every test, with the assertions on. Planted faults made the new
        assertions fire.
+     - Pass
    * - C6
      - A drain may finish every running or pending overflow sweep, so its
        worst case reaches 95,928,218 cycles on the large build at the
@@ -714,3 +800,4 @@ the row says otherwise.
        worst case is listed among the known issues.
      - ``make test`` (model self-test with both bounds), ``make
        adr-during-sweep``.
+     - Pass; ADRSWEEP
