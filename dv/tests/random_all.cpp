@@ -48,7 +48,6 @@ class RandomAll {
   void reset_mid_traffic();
   void read_back(const char* what);
   int rank_index(uint64_t line) const;
-  uint64_t scrub_index(uint64_t line) const;
 
   tb::Tb& tb_;
   tb::FaultWatch watch_;
@@ -82,12 +81,6 @@ class RandomAll {
 int RandomAll::rank_index(uint64_t line) const {
   const qz::DramAddr dram = qz::map_line(tb_.build, line, false);
   return 2 * dram.subch + dram.rank;
-}
-
-// Position of a line on the scrub walk of its rank: column, bank, bank group, row
-uint64_t RandomAll::scrub_index(uint64_t line) const {
-  const qz::DramAddr dram = qz::map_line(tb_.build, line, false);
-  return static_cast<uint64_t>(dram.col) + 64 * (dram.bank + 4 * (dram.bg + 8 * static_cast<uint64_t>(dram.row)));
 }
 
 // Every bank group and bank, rows_ rows per rank. Few enough ACTs reach one
