@@ -44,6 +44,16 @@ self-refresh.
 | Large | 512 bits | 2 | 2 | 20.48 GB/s |
 | Small | 256 bits | 1 | 1 | 10.24 GB/s |
 
+## Release
+
+This is release 1.0, tagged `v1.0`. Its RTL is that of commit e0661b0, and
+the commits between it and the tag change tests, scripts and documents only
+(`git diff e0661b0 v1.0 -- rtl` is empty). Every feature of the requirements
+is in the RTL, wired into `qz_dmc` and tested at the top level, and no known
+data corruption or hang remains. The figures under Measured results were
+taken on that RTL unless a row names another state, and the targets that
+are still missed stand in the Known issues list.
+
 The interface specification is in `doc/interface.rst`, the units and the
 signals between them in `doc/microarchitecture.rst`, the design review table
 in `doc/design_review.rst` and the ordering models in
@@ -88,7 +98,7 @@ Verilator and slang on both builds and checks that every RTL file is laid out
 as `verible-verilog-format` lays it out. `make elab` runs the synthesis tool's
 elaboration check on both builds (no latch, loop, undriven or multiply driven
 net). `make test` runs the parity-check matrix proof (with the isolation
-patterns), the unit testbenches of the ECC decoder, the PHY interface, the
+patterns), the unit testbenches of the ECC decoder, the PHY interface, the front-end FIFO, the
 recovery engine, the write queue, the scrubber, the scheduler and the
 row-hammer tracker, the self-tests of the harness and of the device model, and
 the top-level tests with the harness built by the simulator and by Verilator.
@@ -299,7 +309,7 @@ million cycles.
 | Progress bound in formal | The proof tasks `progress` and `progress_wq` cover the bound for one watched request with none served ahead of it, at a small timing set (48 counted cycles, depth 56). The specification's bound at full queue depths is at least about 2,000 counted cycles at any timing set, beyond a bounded proof, so it is checked in simulation only (`a_bank_progress`), and an inductive proof was not tried. |
 | Reviews after the RTL | The per-rank PHY idle of power-down and the pull-in rule that waits for the rank's own queued requests were reviewed after their RTL (rows P1 to P3), not before it. |
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
-| Repeated logic | The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
+| Repeated logic | The checker of the front-end FIFO keeps a plain queue whose pointer steps repeat those of the FIFO's storage, so that it stays independent of what it checks. The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
 | CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 30.8 minutes of wall time on a shared 8-core machine, just past the half hour that CI aims at; the run before the row issue register took 23.3 minutes on an idle one. It uses over two hours of processor time, so a 2-core machine would take over an hour. |
 | Equivalence of netlists, gate-level test | The equivalence checker proved the routed netlists of sixteen units equal to their RTL (`make pnr-unit`); the eleven units laid out first were measured on the RTL before the row issue register, which they do not contain. The gate-level runs (`make gate-test`, `make gate-reset`) ran on the small build's netlist. The large build's netlist and netlists after layout were not simulated. |
 | Layout | Sixteen units were laid out unit by unit and proved equal to their RTL (`make pnr-unit`, figures in `syn/README.rst`). Fifteen pass every check. The write queue misses hold at the BC corner by 3.6 ps on three read-address pins of its merge buffer's register-file macros, which the detailed route's wiring pushed past the margin that hold repair left after global route. A layout with the flow's `HOLD_SLACK_MARGIN` of 10 ps passed every check, but it is not the project's setting, and changing the setting means laying every unit out again. `qz_subch` and the whole design (over 40,000 cells) were not laid out as one block. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
