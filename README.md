@@ -284,8 +284,8 @@ another state. The rows of `make test`, `make coverage`, `make formal` and
 | Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +100.7 ps, 693,016 cells | +100.0 ps, 291,877 cells | `make synth-large`, `make synth-small` |
 | Same runs, synthesis estimate with layout effects | 0 ps or more | +41 ps | +9 ps | `make synth-large`, `make synth-small` |
 | Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets but `qz_subch` (-76.6 ps, see Known issues): `qz_sched` +87.9 ps, `qz_rq` +98.4 ps, `qz_wq` +127.0 ps, `qz_rh` +13.0 ps, `qz_fe` +22.1 ps, the others as in `syn/README.rst` | | `make synth-units`, `make synth-unit UNIT=...` |
-| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 15 of 16 units pass: the front end, reorder buffer, AXI units, ECC encoder and decoder, registers, ADR, recovery engine, tracker and log merge, and at the release RTL the scheduler, read queue, scrubber and PHY interface. The write queue is routed and proved equivalent but misses hold at BC by 3.6 ps. Figures in `syn/README.rst` | | `make pnr-unit UNIT=...`, `make pnr-units` |
-| Gate-level runs of the small build's netlist | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make gate-test`, `make gate-reset` |
+| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 16 of 16 units pass at the release RTL: the front end, reorder buffer, AXI units, read and write queues, scheduler, tracker, recovery engine, scrubber, PHY interface, ECC encoder and decoder, registers, ADR and log merge. `qz_subch` at one subchannel and one rank also passes (+344.1 ps setup at WC, +12.3 ps hold at BC, 336,028 cells). Figures in `syn/README.rst` | | `make pnr-unit UNIT=...`, `make pnr-units` |
+| Gate-level runs of the small build's netlist, release RTL | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make gate-test`, `make gate-reset` |
 | Protocol models (not RTL) | all pass | 11 passed, 0 failed | | `make model` |
 
 The performance tests use the reference timing set (the reset values of the
@@ -311,6 +311,6 @@ million cycles.
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
 | Repeated logic | The checker of the front-end FIFO keeps a plain queue whose pointer steps repeat those of the FIFO's storage, so that it stays independent of what it checks. The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
 | CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 30.8 minutes of wall time on a shared 8-core machine, just past the half hour that CI aims at; the run before the row issue register took 23.3 minutes on an idle one. It uses over two hours of processor time, so a 2-core machine would take over an hour. |
-| Equivalence of netlists, gate-level test | The equivalence checker proved the routed netlists of sixteen units equal to their RTL (`make pnr-unit`); the eleven units laid out first were measured on the RTL before the row issue register, which they do not contain. The gate-level runs (`make gate-test`, `make gate-reset`) ran on the small build's netlist. The large build's netlist and netlists after layout were not simulated. |
-| Layout | Sixteen units were laid out unit by unit and proved equal to their RTL (`make pnr-unit`, figures in `syn/README.rst`). Fifteen pass every check. The write queue misses hold at the BC corner by 3.6 ps on three read-address pins of its merge buffer's register-file macros, which the detailed route's wiring pushed past the margin that hold repair left after global route. A layout with the flow's `HOLD_SLACK_MARGIN` of 10 ps passed every check, but it is not the project's setting, and changing the setting means laying every unit out again. `qz_subch` and the whole design (over 40,000 cells) were not laid out as one block. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
+| Netlists after layout not simulated | The equivalence checker proved the routed netlist of every laid-out unit equal to its RTL at the release RTL (`make pnr-unit`), and the gate-level runs (`make gate-test`, `make gate-reset`) passed on the small build's synthesized netlist. The large build's netlist and the netlists after layout were not simulated, and no DRC or LVS beyond the router's own checks was run. |
+| Layout of the whole design | Every unit that `qz_subch` and `qz_dmc` instantiate with logic of its own was laid out alone, and `qz_subch` at one subchannel and one rank (its queue depths are fixed in the package). `qz_subch` with two ranks and the whole design, each far over 40,000 cells, were not laid out as one block, so the wiring between units is covered only by the port budgets of the SDC. Every layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN`), because the detailed route pushed paths that were just clear after global route below zero, and the checks still test against 0 ps. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
 | RAM assertions from an unknown start | The assertions of the RAM wrappers and models have no reset condition, so in a four-state run from X they fire in the first reset cycle. `make gate-reset` turns the design's assertions off until reset ends. |
