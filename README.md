@@ -284,7 +284,7 @@ another state. The rows of `make test`, `make coverage`, `make formal` and
 | Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +100.7 ps, 693,016 cells | +100.0 ps, 291,877 cells | `make synth-large`, `make synth-small` |
 | Same runs, synthesis estimate with layout effects | 0 ps or more | +41 ps | +9 ps | `make synth-large`, `make synth-small` |
 | Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets but `qz_subch` (-76.6 ps, see Known issues): `qz_sched` +87.9 ps, `qz_rq` +98.4 ps, `qz_wq` +127.0 ps, `qz_rh` +13.0 ps, `qz_fe` +22.1 ps, the others as in `syn/README.rst` | | `make synth-units`, `make synth-unit UNIT=...` |
-| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 16 of 16 units pass at the release RTL: the front end, reorder buffer, AXI units, read and write queues, scheduler, tracker, recovery engine, scrubber, PHY interface, ECC encoder and decoder, registers, ADR and log merge. `qz_subch` at one subchannel and one rank also passes (+344.1 ps setup at WC, +12.3 ps hold at BC, 336,028 cells). Figures in `syn/README.rst` | | `make pnr-unit UNIT=...`, `make pnr-units` |
+| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 16 of 16 units pass at the release RTL: the front end, reorder buffer, AXI units, read and write queues, scheduler, tracker, recovery engine, scrubber, PHY interface, ECC encoder and decoder, registers, ADR and log merge. `qz_subch` at one subchannel and one rank also passes (+344.1 ps setup at WC, +12.3 ps hold at BC, 336,028 cells). Figures in `syn/README.rst` | | `make pnr-unit UNIT=...` (one unit at a time; `make pnr-units` runs them all and was not run as one command) |
 | Gate-level runs of the small build's netlist, release RTL | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make gate-test`, `make gate-reset` |
 | Protocol models (not RTL) | all pass | 11 passed, 0 failed | | `make model` |
 
