@@ -210,7 +210,8 @@ test``, ``make formal``), and a run outside CI gives its own result.
      - Top-level test ``rh_table_overflow``. Tracker unit testbench, test
        ``table_overflow``. ``rh_table_overflow_long`` (outside CI) measured a
        whole sweep of 1.21 million cycles.
-     - Pass; long run RHLONG
+     - Pass; ``rh_table_overflow_long`` passed on the small build, sweep over
+       after 1,210,244 cycles with no row missed
    * - D6
      - A slot whose RMW read is outstanding is completed by a host write,
        written and freed, reused by another line, and the late RMW data fills
@@ -356,7 +357,8 @@ test``, ``make formal``), and a run outside CI gives its own result.
        refresh stretch.
      - ``rh_table_overflow_long`` (outside CI) measured the sweep at 1.21
        million cycles.
-     - RHLONG
+     - ``rh_table_overflow_long`` passed on the small build, sweep over after
+       1,210,244 cycles
    * - E10
      - The drain bound depends on the PHY read latency, which no register
        gives, and a drain can owe an isolation for every RMW read.
@@ -686,7 +688,7 @@ test``, ``make formal``), and a run outside CI gives its own result.
        pick cycle, kept in registers.
      - Tracker testbench (``make test-rh``), top-level ``rh_two_rank_sweep``,
        ``make adr-during-sweep`` (outside CI).
-     - Pass; ADRSWEEP
+     - Pass; ``make adr-during-sweep`` passed on both builds
    * - U1
      - A push meets a pop while the AR queue holds one entry. A head register
        loaded from the slot behind the head would take that slot's old
@@ -800,4 +802,4 @@ test``, ``make formal``), and a run outside CI gives its own result.
        worst case is listed among the known issues.
      - ``make test`` (model self-test with both bounds), ``make
        adr-during-sweep``.
-     - Pass; ADRSWEEP
+     - Pass; ``make adr-during-sweep`` passed on both builds
