@@ -128,8 +128,9 @@ their own built without coverage (`make tb-long`): `make random-long`
 and `make formal-long`. On the release RTL, `make random-long` passed seed 53
 on both builds (1,051,009 and 1,080,115 cycles), `make adr-during-sweep`
 passed on both builds, and `rh_table_overflow_long` passed on the small build
-(a whole bank sweep in 1,210,244 cycles, no row missed). PERFRH `make
-formal-long` was not run as a whole. `make synth` and `make pnr-units` run
+(a whole bank sweep in 1,210,244 cycles, no row missed). `make perf-rh LONG_BUILD=small` ran both windows with no mitigation pair, and
+`make perf-rh` on the large build was stopped after one whole window with
+none. `make formal-long` was not run as a whole. `make synth` and `make pnr-units` run
 synthesis and the layout with its checks and equivalence proofs, and `make
 gate-test` and `make gate-reset` run the small build's netlist in the
 simulator (all outside CI, see `syn/README.rst`). The tools behind each step, and their versions, are
@@ -275,7 +276,7 @@ another state. The rows of `make test`, `make coverage`, `make formal` and
 | ADR drain bound at the reference timing set, no sweep pending and every sweep pending | | 54,502 and 95,928,218 cycles | 44,296 and 42,928,414 cycles | `make test` (`test-model`) |
 | ADR drain with one sweep running and one waiting | within the bound | 2,401,503 of 3,011,953 cycles | 2,395,119 of 2,689,968 cycles | `make adr-during-sweep` |
 | Neighbor-refresh cost, random traffic at the default threshold | 3% at most | 0.000% (0 refreshes in 25,000 cycles) | 0.000% | `make test` (`perf_rh_cost`) |
-| Neighbor-refresh cost over two whole `RH_WINDOW`s (20,480,000 cycles), random traffic at the default threshold (RTL of commit fc314a8) | 3% at most | 0.000%, no mitigation pair, data bus 77.2% busy | 0.000%, no mitigation pair, data bus 81.2% busy | `make perf-rh`, `make perf-rh LONG_BUILD=small` |
+| Neighbor-refresh cost over whole `RH_WINDOW`s (10,240,000 cycles each), random traffic at the default threshold | 3% at most | 0.000%, no mitigation pair in 10,250,000 cycles, one whole window (the run was stopped there, see Known issues) | 0.000%, no mitigation pair in two whole windows (20,480,000 cycles), data bus 81.2% busy | `make perf-rh`, `make perf-rh LONG_BUILD=small` |
 | First 5,000 cycles after enable with writes queued, data-bus efficiency from running | no pull-in while work waits | 67.7%, no pull-in | 80.5%, no pull-in | `make test` (`startup_refresh`) |
 | Top-level test runs | all pass | 176 passed, 0 failed on the simulator's harness and 178 passed, 0 failed on the Verilator harness (both builds); `make test` 365 passed, 0 failed | | `make test` (`test-top`, `test-top-verilator`) |
 | Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,086), 99.4% of branches (1,250 of 1,258), 92 of 92 cover points | | `make coverage` |
@@ -303,7 +304,7 @@ million cycles.
 | Item | Reason |
 |---|---|
 | Timing at 320 MHz, `qz_subch` alone | Both builds meet 3.125 ns with ideal clocks (+100.7 ps large, +100.0 ps small) and so does every unit synthesized alone but `qz_subch`, which misses by 76.6 ps (`make synth-unit UNIT=qz_subch`) from the bank table's registered column command (`u_sched.u_bank_timing.col_prev_r`) through the write queue's pick to its age matrix (`u_wq.u_pick.u_age.older_r`, 30 cells). Its layout estimate meets by 25 ps, and the same path meets in the large build, which holds two of the unit. It met by 60.6 ps before the ACT mask per rank and was not worked on again. `qz_rh` (+13.0 ps) and `qz_fe` (+22.1 ps) meet with little to spare. `syn/README.rst` lists the paths. |
-| Neighbor-refresh cost on the release RTL | `make perf-rh` ran both windows (20,480,000 cycles) on both builds with no mitigation pair, 0.000% against the 3% target, but on the RTL of commit fc314a8, before the row issue register. It was not run again on the release RTL, where the CI run `perf_rh_cost` covers 0.24% of a window. |
+| Neighbor-refresh cost of the large build over two windows | `make perf-rh` on the large build runs at about 2,850 cycles per second and takes about two hours for its two windows. On the release RTL it was stopped after 10,250,000 cycles, one whole window, with no mitigation pair. Both windows of the large build ran on the RTL of commit fc314a8, before the row issue register, with no mitigation pair (0.000%, data bus 77.2% busy). The small build ran both windows on the release RTL. |
 | ADR drain with every sweep pending | The specification lets a drain finish every running or pending overflow sweep. At the reference timing set the reference model's worst-case drain bound is 54,502 cycles with no sweep pending and 95,928,218 cycles (about 300 ms at 320 MHz) with every sweep pending on the large build (44,296 and 42,928,414 cycles on the small build), which can outlast a platform's hold-up time. `make adr-during-sweep`, with one sweep running and one waiting, measured 2,401,503 cycles against its bound of 3,011,953 on the large build. The drain is not shortened. |
 | Refused reads in a burst of corrections | A read whose isolation request finds the isolation queue (four entries) full is read again at every isolation end of its subchannel, as the specification says. A burst of more corrected lines than the queue holds therefore still costs about one re-read per refused read and isolation. `iso_queue_full` checks that such reads end with their data, not their count. |
 | Progress bound in formal | The proof tasks `progress` and `progress_wq` cover the bound for one watched request with none served ahead of it, at a small timing set (48 counted cycles, depth 56). The specification's bound at full queue depths is at least about 2,000 counted cycles at any timing set, beyond a bounded proof, so it is checked in simulation only (`a_bank_progress`), and an inductive proof was not tried. |
