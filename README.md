@@ -259,12 +259,12 @@ top-level test.
 
 ## Measured results
 
-The figures were measured on the RTL with the registered row issue (the RTL
-of this release's commit, named with the CI run below) unless a row names
-another state. The rows of `make test`, `make coverage`, `make formal` and
-`make mutants` come from one run of `.ci/run` on a clean clone of commit
-78b883f with an empty home folder, which passed in 30.8 minutes on a shared
-8-core machine that also ran a long simulation.
+The figures were measured on the release RTL (commit e0661b0) unless a row
+names another state. The rows of `make test`, `make coverage`, `make formal`
+and `make mutants` come from one run of `.ci/run` on a clean clone of commit
+4394c42 (the release RTL, with the tests of the release) with an empty home
+folder, which passed in 30.6 minutes on a shared 8-core machine that also ran
+two long simulations. Only documents changed after that commit.
 
 | Figure | Target | Large build | Small build | Make target |
 |---|---|---|---|---|
@@ -278,8 +278,8 @@ another state. The rows of `make test`, `make coverage`, `make formal` and
 | Neighbor-refresh cost, random traffic at the default threshold | 3% at most | 0.000% (0 refreshes in 25,000 cycles) | 0.000% | `make test` (`perf_rh_cost`) |
 | Neighbor-refresh cost over whole `RH_WINDOW`s (10,240,000 cycles each), random traffic at the default threshold | 3% at most | 0.000%, no mitigation pair in 10,250,000 cycles, one whole window (the run was stopped there, see Known issues) | 0.000%, no mitigation pair in two whole windows (20,480,000 cycles), data bus 81.2% busy | `make perf-rh`, `make perf-rh LONG_BUILD=small` |
 | First 5,000 cycles after enable with writes queued, data-bus efficiency from running | no pull-in while work waits | 67.7%, no pull-in | 80.5%, no pull-in | `make test` (`startup_refresh`) |
-| Top-level test runs | all pass | 176 passed, 0 failed on the simulator's harness and 178 passed, 0 failed on the Verilator harness (both builds); `make test` 365 passed, 0 failed | | `make test` (`test-top`, `test-top-verilator`) |
-| Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,086), 99.4% of branches (1,250 of 1,258), 92 of 92 cover points | | `make coverage` |
+| Top-level test runs | all pass | 180 passed, 0 failed on the simulator's harness and 182 passed, 0 failed on the Verilator harness (both builds); `make test` 374 passed, 0 failed | | `make test` (`test-top`, `test-top-verilator`) |
+| Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,102), 99.1% of branches (1,269 of 1,280), 92 of 92 cover points | | `make coverage` |
 | Formal proofs | all pass | 10 of 10 jobs passed (one full proof, nine bounded) | | `make formal` |
 | Mutant rows | every row killed, proved equivalent or waived | 61 of 61 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
 | Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +100.7 ps, 693,016 cells | +100.0 ps, 291,877 cells | `make synth-large`, `make synth-small` |
@@ -311,7 +311,7 @@ million cycles.
 | Reviews after the RTL | The per-rank PHY idle of power-down and the pull-in rule that waits for the rank's own queued requests were reviewed after their RTL (rows P1 to P3), not before it. |
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
 | Repeated logic | The checker of the front-end FIFO keeps a plain queue whose pointer steps repeat those of the FIFO's storage, so that it stays independent of what it checks. The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
-| CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 30.8 minutes of wall time on a shared 8-core machine, just past the half hour that CI aims at; the run before the row issue register took 23.3 minutes on an idle one. It uses over two hours of processor time, so a 2-core machine would take over an hour. |
+| CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 30.6 minutes of wall time on a shared 8-core machine that also ran two long simulations, just past the half hour that CI aims at. It uses about two and a half hours of processor time, so a 2-core machine would take over an hour. The run needs about 3 GB of disk. |
 | Netlists after layout not simulated | The equivalence checker proved the routed netlist of every laid-out unit equal to its RTL at the release RTL (`make pnr-unit`), and the gate-level runs (`make gate-test`, `make gate-reset`) passed on the small build's synthesized netlist. The large build's netlist and the netlists after layout were not simulated, and no DRC or LVS beyond the router's own checks was run. |
 | Layout of the whole design | Every unit that `qz_subch` and `qz_dmc` instantiate with logic of its own was laid out alone, and `qz_subch` at one subchannel and one rank (its queue depths are fixed in the package). `qz_subch` with two ranks and the whole design, each far over 40,000 cells, were not laid out as one block, so the wiring between units is covered only by the port budgets of the SDC. Every layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN`), because the detailed route pushed paths that were just clear after global route below zero, and the checks still test against 0 ps. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
 | RAM assertions from an unknown start | The assertions of the RAM wrappers and models have no reset condition, so in a four-state run from X they fire in the first reset cycle. `make gate-reset` turns the design's assertions off until reset ends. |
