@@ -938,13 +938,13 @@ A corrected line in a rank without a marked device is provisional, because a
 multi-bit error inside one device can alias to the single-bit syndrome of
 another device. Its data is not released. The read requests an isolation of
 its line, waits for it, and reads again. A corrected line is released when
-its rank has a marked device (erasure decoding), when an isolation of that
-very line has ended since the read started waiting, or when its correction is
-a known hard single-bit fault. Each subchannel keeps the last 16 hard
-single-bit faults that isolations found (rank, line, beat and bit). A
-correction of exactly that bit of that line is released at once and counted
-as any correction. A host read, an RMW read
-and a scrub read follow the same rule.
+its rank has a marked device (erasure decoding), or when an isolation of
+that very line has ended since the read started waiting. A host read, an RMW
+read and a scrub read follow the same rule. A hard single-bit fault found by
+an earlier isolation does not release a correction, because a multi-bit
+error of another device can give the same syndrome in the same beat. Every
+corrected read of a line whose stuck bit differs from its data therefore
+costs an isolation.
 
 Waiting reads
 ~~~~~~~~~~~~~
@@ -1001,8 +1001,9 @@ of line ``L`` in rank ``r`` runs in this order:
    in every beat. Both patterns have a nonzero even-weight syndrome in every
    beat (``make test`` checks this against ``H``), so a line left with a
    pattern by a reset reads as uncorrectable, never as data. Every bit is
-   written once as 0 and once as 1. A device fails when any bit of its lanes
-   in any of the 16 beats of either read-back differs from the pattern.
+   written once as 0 and once as 1. A bit fails when it differs from the
+   pattern in either read-back, and a device fails when any bit of its lanes
+   in any of the 16 beats fails.
 4. Classify:
 
    .. list-table::
@@ -1015,10 +1016,11 @@ of line ``L`` in rank ``r`` runs in this order:
         - transient
         - the corrected data, or the poison signature if step 2 was
           uncorrectable
-      * - One device fails, only at the bit corrected in step 2
+      * - Exactly one bit fails
         - hard single-bit fault, logged, nothing marked
-        - the corrected data
-      * - One device fails otherwise
+        - the corrected data, or the poison signature if step 2 was
+          uncorrectable
+      * - One device fails at two or more bits
         - device marked for rank ``r``
         - the raw line saved in step 2, unchanged
       * - Two or more devices fail
@@ -1048,16 +1050,13 @@ An isolation counts as requested by the scrubber when a scrub request queued
 it, even if host or RMW requests are merged into it later. Every record of an
 isolation names its line. The isolation-result record also carries the
 result code, and the device when one was marked. The hard single-bit fault
-record carries the device, beat and syndrome of the corrected bit. A step 2
-verdict of stored poison counts as clean, because the line already reads as
-poison, so nothing is written. A hard single-bit fault enters the table of
-known faults unless that bit of that line is already in it, and replaces the
-oldest entry when the table is full.
+record carries the device and beat of the failing bit, and its column of
+``H`` as the syndrome. A step 2 verdict of stored poison counts as clean,
+because the line already reads as poison, so nothing is written.
 
 A reset stops an isolation at once. The line then holds the pattern of step
 3, or the data of the step it had reached, and its waiting reads are lost with
-the rest of the queues. The reset also empties the table of known hard
-single-bit faults. An ADR lets a running isolation and the queued ones finish
+the rest of the queues. An ADR lets a running isolation and the queued ones finish
 before the drain ends. A scrub request that arrives during the drain is
 dropped, because no scrub read starts in the drain.
 
@@ -1217,9 +1216,18 @@ while it is high. In ADR:
 
 When the synchronized ``i_adr_req`` falls, ``o_adr_done`` falls in the next
 cycle and the drain stops wherever it is. Each rank in self-refresh gets SRX
-once ``T_CKSRE`` has passed since its SRE, and waits ``T_XS``. The held reads
-are then served, and the AXI readies rise again if ``CTRL.ENABLE`` is 1. A
-rank leaving self-refresh starts with no refresh debt.
+once ``T_CKSRE`` has passed since its SRE. Acceptance stays stopped until
+every rank is out of self-refresh and ``T_XS`` has passed since its SRX. The
+held reads are then served, and the AXI readies rise again if
+``CTRL.ENABLE`` is 1. A rank leaving self-refresh starts with no refresh
+debt.
+
+A request that rises again before that starts a new drain with the ranks as
+they are. A rank counts as in self-refresh for ``o_adr_done`` only while no
+SRX to it is requested or on its way to the PHY. A rank that has left
+self-refresh waits ``T_XS``, is drained and gets SRE again. A rank still in
+self-refresh gets SRX in the drain only when a request of any requester
+needs it, and then follows the same steps.
 
 Special cases:
 
