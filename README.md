@@ -313,5 +313,5 @@ million cycles.
 | Repeated logic | The checker of the front-end FIFO keeps a plain queue whose pointer steps repeat those of the FIFO's storage, so that it stays independent of what it checks. The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
 | CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 30.6 minutes of wall time on a shared 8-core machine that also ran two long simulations, just past the half hour that CI aims at. It uses about two and a half hours of processor time, so a 2-core machine would take over an hour. The run needs about 3 GB of disk. |
 | Netlists after layout not simulated | The equivalence checker proved the routed netlist of every laid-out unit equal to its RTL at the release RTL (`make pnr-unit`), and the gate-level runs (`make gate-test`, `make gate-reset`) passed on the small build's synthesized netlist. The large build's netlist and the netlists after layout were not simulated, and no DRC or LVS beyond the router's own checks was run. |
-| Layout of the whole design | Every unit that `qz_subch` and `qz_dmc` instantiate with logic of its own was laid out alone, and `qz_subch` at one subchannel and one rank (its queue depths are fixed in the package). `qz_subch` with two ranks and the whole design, each far over 40,000 cells, were not laid out as one block, so the wiring between units is covered only by the port budgets of the SDC. Every layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN`), because the detailed route pushed paths that were just clear after global route below zero, and the checks still test against 0 ps. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
+| Layout of the whole design | Every unit that `qz_subch` and `qz_dmc` instantiate with logic of its own was laid out alone, and `qz_subch` at one subchannel and one rank (its queue depths are fixed in the package). `qz_subch` with two ranks and the whole design, each far over 40,000 cells, were not laid out as one block, so the paths between units have no timing after layout. The SDC gives every port of a unit 625 ps, so an output and the input that it feeds may together take 4,880 ps of the 3,125 ps cycle, and no unit's sign-off covers the wire between them. These paths are timed only by synthesis of the whole builds with ideal clocks (`make synth`), and the paths between the subchannel's units by the layout of `qz_subch` at one subchannel and one rank. Every layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN`), because the detailed route pushed paths that were just clear after global route below zero, and the checks still test against 0 ps. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
 | RAM assertions from an unknown start | The assertions of the RAM wrappers and models have no reset condition, so in a four-state run from X they fire in the first reset cycle. `make gate-reset` turns the design's assertions off until reset ends. |
