@@ -156,7 +156,9 @@ belonging to subchannel ``s``.
    * - ``o_adr_done``
      - out
      - 1
-     - Every accepted write is in DRAM and every rank is in self-refresh
+     - Every write accepted since the last reset is in DRAM, and every rank
+       that the controller has brought out of self-refresh since the last
+       reset is in self-refresh
    * - ``i_phy_init_done``
      - in
      - 1
@@ -212,10 +214,10 @@ In the small build the rank fields are always 0.
 Reset, enable and start-up
 --------------------------
 
-``i_rst_n`` resets the whole block, registers included. There is no second
-clock or reset domain. The only asynchronous input, ``i_adr_req``, passes a
-two-flop synchronizer, so it takes effect two or three cycles after it
-changes.
+``i_rst_n`` resets the whole block, registers included, and a single cycle
+with it low is enough. There is no second clock or reset domain. The only
+asynchronous input, ``i_adr_req``, passes a two-flop synchronizer, so it takes
+effect two or three cycles after it changes.
 
 While ``i_rst_n`` is low, ``o_axi_awready``, ``o_axi_wready``,
 ``o_axi_arready``, ``o_axi_bvalid``, ``o_axi_rvalid``, ``o_apb_pready``,
@@ -240,23 +242,40 @@ You start the controller as follows:
    of self-refresh. Name them in ``CTRL.AWAKE_RANKS`` and they get no SRX.
 6. ``STATUS.RUNNING`` is set and the AXI readies may rise.
 
+``START_MODE`` and ``AWAKE_RANKS`` act only at the enable that first starts
+the controller after a reset. An enable after a disable continues with the
+banks and ranks as they are.
+
 An access can be presented in the first cycle after ``STATUS.RUNNING`` is set
 and is served normally.
 
 Read data that arrives on ``i_phy_rddata_valid`` while no read is outstanding
 is dropped, together with the second cycle of its burst, and logged as stray
 read data. This removes data of reads that were in flight when a reset came.
+A second data cycle whose first cycle came during the reset is dropped alone
+and may or may not give a record.
 
 Clearing ``CTRL.ENABLE`` stops the acceptance of new AXI requests:
 ``o_axi_awready`` and ``o_axi_arready`` fall in the next cycle, and
 ``o_axi_wready`` stays available only for the W beats of writes whose AW was
-already accepted. Requests already accepted complete, and refresh
-continues with the programmed timings. ``STATUS.IDLE`` tells you when nothing
-is left in flight. The timing registers can then be rewritten.
+already accepted. Requests already accepted complete, and ``STATUS.IDLE``
+tells you when they have. Refresh continues, and so do the isolations, sweeps
+and neighbor refreshes already requested. ``STATUS.ISOLATING`` and
+``STATUS.RH_SWEEP`` show the first two, and no bit shows a neighbor refresh.
+Once ``STATUS.IDLE`` reads 1 you can rewrite every timing register but
+``T_WL`` while these run, with values that the DRAM meets, because their
+later commands are timed by the new values. ``T_WL`` places the write data of
+every WR, and an isolation writes its line back, so rewrite ``T_WL`` only
+after a ``STATUS`` read that shows ``IDLE`` 1 and ``ISOLATING`` 0.
 
 A reset in mid-traffic loses every queued request and every response not yet
-handed over. The DRAM keeps its contents but must be initialized by the PHY,
-or be in self-refresh, before the next enable.
+handed over. The DRAM keeps its contents, except that a line whose WR was
+issued in the last ``T_WL + 1`` cycles before the reset is undefined, because
+the WR reached the DRAM without all of its data. The DRAM must be initialized
+by the PHY, or be in self-refresh, before the next enable. A reset also
+clears ``DEV_MARK``. As after a power loss, write the saved marks back before
+the enable, or read again a line that returned poison before its rank was
+marked.
 
 AXI behaviour
 -------------
@@ -295,7 +314,8 @@ Persistent window and fences
 A line is persistent when ``PERSIST_BASE <= addr[39:12] < PERSIST_LIMIT``. A
 write is persistent when any of its lines is. Every accepted write, persistent
 or not, is drained to DRAM by an ADR, so the window does not change which data
-survives. Persistent writes are counted in ``PERSIST_COUNT``.
+survives. ``PERSIST_COUNT`` counts every line write with a nonzero strobe of a
+persistent write, so a line that one burst writes twice counts twice.
 
 An AW with ``awuser[0]`` set is a fence. Its W beats (``awlen + 1`` of them)
 are consumed and discarded and nothing is written. Its B (OKAY) is sent once
@@ -658,7 +678,9 @@ closed, with ``T_RP`` and ``T_RFC`` or ``T_RFCSB`` met. The tFAW window counts
 ACTs only.
 
 Auto-precharge acts as a PRE placed at the earliest cycle that ``T_RTP`` (after
-RD) or ``T_WR`` (after WR) and ``T_RAS`` allow, and ``T_RP`` counts from there.
+RD) or ``T_WR`` (after WR) and ``T_RAS`` allow, and ``T_RP`` counts from there
+with no floor of two cycles. With ``T_RTP`` 0 and ``T_RAS`` met, that point is
+the cycle of the RD.
 
 Scheduling
 ----------
@@ -830,8 +852,9 @@ more.
 Refresh
 -------
 
-Each rank counts ``T_REFI`` and keeps a refresh debt. Refresh is postponed while
-the rank is busy, up to ``REF.POSTPONE`` intervals, pulled in by up to
+Each rank counts ``T_REFI`` and keeps a refresh debt. A new ``T_REFI`` takes
+effect at the end of the interval in progress. Refresh is postponed while the
+rank is busy, up to ``REF.POSTPONE`` intervals, pulled in by up to
 ``REF.PULLIN`` intervals while the rank is idle, and forced when the debt
 reaches the postponement limit. The debt never exceeds ``REF.POSTPONE + 1``.
 A rank is busy while a candidate or a row hit of the queues, or another
@@ -857,14 +880,60 @@ ECC
 Code
 ~~~~
 
-Every beat is a (40,32) Hsiao SECDED codeword. The parity-check matrix ``H``
-(8 x 40) is given in the ECC package (``qz_ecc_pkg``) and is produced by its
-generator. Its check-bit columns form the identity, its data columns are
-distinct and of odd weight, each device's eight columns form an invertible 8 x
-8 matrix over GF(2), and the code has minimum distance 4. ``make test`` proves
-both properties.
+Every beat is a (40,32) Hsiao SECDED codeword. The columns of the
+parity-check matrix ``H`` (8 x 40) are listed below, one per beat bit, with
+row ``i`` of ``H`` in bit ``i`` of each column. The check-bit columns form the
+identity, the data columns are distinct and of odd weight, each device's
+eight columns form an invertible 8 x 8 matrix over GF(2), and the code has
+minimum distance 4. ``make test`` proves both properties.
 
-The syndrome of a beat is ``s = H r`` for the received beat ``r``.
+The syndrome of a beat is ``s = H r`` for the received beat ``r``, so a
+single-bit error gives the column of its bit as the syndrome.
+
+========  ============  ======  ======
+Beat bit  Bit           Device  Column
+========  ============  ======  ======
+0         data bit 0    0       0x61
+1         data bit 1    0       0x46
+2         data bit 2    0       0x70
+3         data bit 3    0       0x0D
+4         data bit 4    0       0xE0
+5         data bit 5    0       0xB0
+6         data bit 6    0       0x1A
+7         data bit 7    0       0xA8
+8         data bit 8    1       0x26
+9         data bit 9    1       0xC8
+10        data bit 10   1       0xA1
+11        data bit 11   1       0xC2
+12        data bit 12   1       0x58
+13        data bit 13   1       0x43
+14        data bit 14   1       0x16
+15        data bit 15   1       0x4C
+16        data bit 16   2       0x45
+17        data bit 17   2       0x8C
+18        data bit 18   2       0x91
+19        data bit 19   2       0x1C
+20        data bit 20   2       0x85
+21        data bit 21   2       0x62
+22        data bit 22   2       0x92
+23        data bit 23   2       0x07
+24        data bit 24   3       0x52
+25        data bit 25   3       0x0B
+26        data bit 26   3       0x38
+27        data bit 27   3       0x32
+28        data bit 28   3       0xA4
+29        data bit 29   3       0x19
+30        data bit 30   3       0x25
+31        data bit 31   3       0x89
+32        check bit 0   4       0x01
+33        check bit 1   4       0x02
+34        check bit 2   4       0x04
+35        check bit 3   4       0x08
+36        check bit 4   4       0x10
+37        check bit 5   4       0x20
+38        check bit 6   4       0x40
+39        check bit 7   4       0x80
+========  ============  ======  ======
 
 Normal decoding
 ~~~~~~~~~~~~~~~
@@ -920,7 +989,9 @@ is also uncorrectable and no isolation runs in its subchannel, the line is
 returned with poison and an isolation of the line is requested. If an
 isolation runs, the read waits for it to end and reads again, as in
 `Waiting reads`_. A read waits in this way at most twice, and its third
-uncorrectable pair returns poison.
+uncorrectable pair returns poison. A pair that returns poison requests an
+isolation only when no isolation runs in its subchannel, so a third pair
+requests none while one runs.
 
 An RMW read whose line is uncorrectable twice requests an isolation and waits
 for it. An RMW read that returns a stored-poisoned line makes its entry
@@ -1113,12 +1184,13 @@ The pair of hashes is one-to-one on the row, so two rows never share both
 counters.
 
 Each counter holds the count of the current window, the count of the previous
-window and a two-bit epoch tag. The epoch advances every ``RH_WINDOW`` cycles
-without touching the counters. A counter whose tag is one epoch old is read
-as a current count of 0 with the stored current count as the previous one,
-and an older counter is read as 0 and 0. A counter left alone for four
-windows is read as current, which can only overcount. Counts saturate at
-65,535. The estimate of a row is the minimum over both hashes of the sum of
+window and a two-bit epoch tag. The epoch advances every ``RH_WINDOW`` cycles,
+counted from the end of reset, without touching the counters. An ACT in cycle
+``t`` is counted in the epoch of cycle ``t + 2``. A counter whose tag is one
+epoch old is read as a current count of 0 with the stored current count as
+the previous one, and an older counter is read as 0 and 0. A counter left
+alone for four windows is read as current, which can only overcount. Counts
+saturate at 65,535. The estimate of a row is the minimum over both hashes of the sum of
 both counts, after this ACT is counted.
 
 The size follows from the reset values. A bank takes at most one ACT per
@@ -1174,14 +1246,15 @@ for the uncounted ACT that the sweep gave each row, which its neighbors have
 seen. A trigger that finds the trigger queue full is turned into a sweep of
 its bank in the same way. A bank that waits for its sweep, or is under it,
 takes no new trigger and no new table entry, because the sweep refreshes every
-row of it. A
-sweep takes 65,536 times ``max(T_RC, T_RAS + T_RP)`` cycles, stretched by the
-refreshes of the rank by ``T_REFI / (T_REFI - T_RFC - T_RP)``. At the
-reference timing that is about 1.21 million cycles (3.8 ms). Other banks keep
-working. Sweeps of a subchannel run one at a time, oldest
-first. A sweep gives a log record of type row-hammer sweep with the evicted
-row (or the trigger's row for a full queue) when it starts. ``STATUS.RH_SWEEP``
-is set while a sweep runs or waits.
+row of it. The row whose entry forces an eviction is the exception: it enters
+the table and triggers, also when the evicted entry is of its own bank. A
+sweep takes 65,536 times ``max(T_RC, T_RAS + T_RP)`` cycles, with ``T_RAS`` and
+``T_RP`` counted as at least 3 there, stretched by the refreshes of the rank
+by ``T_REFI / (T_REFI - T_RFC - T_RP)``. At the reference timing that is about
+1.21 million cycles (3.8 ms). Other banks keep working. Sweeps of a subchannel
+run one at a time, oldest first. A sweep gives a log record of type
+row-hammer sweep with the evicted row (or the trigger's row for a full queue)
+when it starts. ``STATUS.RH_SWEEP`` is set while a sweep runs or waits.
 
 The tracker counts one ACT per rank every two cycles, so an ACT of a rank is
 never issued in the cycle after another ACT of that rank, whatever
@@ -1231,15 +1304,16 @@ needs it, and then follows the same steps.
 
 Special cases:
 
-* ADR while the controller has not started (it has not run, sent a command or
-  accepted a write since the last reset) raises ``o_adr_done`` two cycles
-  after the synchronized request and sends no command. Once the controller
-  runs, every rank of every subchannel is put into self-refresh, also the
-  ranks of a subchannel that has had no request, so that a later resume finds
-  every rank in self-refresh. Once the resume start mode has sent its first SRX, an ADR
+* ADR while the controller has not started (it has sent no command and
+  accepted no write since the last reset) raises ``o_adr_done`` two cycles
+  after the synchronized request and sends no command, so ranks that a reset
+  left awake stay awake. Once the controller runs, every rank of every
+  subchannel is put into self-refresh, also the ranks of a subchannel that
+  has had no request, so that a later resume finds every rank in
+  self-refresh. Once the resume start mode has sent its first SRX, an ADR
   waits ``T_XS`` and sends SRE to every rank that is out of self-refresh
-  before ``o_adr_done`` rises. An enable written during such an ADR takes effect when
-  ``i_adr_req`` falls.
+  before ``o_adr_done`` rises. An enable written during such an ADR takes
+  effect when ``i_adr_req`` falls.
 * ADR while ``CTRL.ENABLE`` is 0 but requests are still in flight drains as
   above.
 * A reset during an ADR ends it. ``o_adr_done`` is low during reset, and
@@ -1293,21 +1367,25 @@ Registers
 ---------
 
 Registers are 32 bits wide at 12-bit byte addresses. ``o_apb_pready`` is high
-in every access phase, so every access takes two cycles. An access to an
-address not listed reads 0 and gets ``PSLVERR``. A write to a register marked
-*locked* while ``CTRL.ENABLE`` is 1 gets ``PSLVERR`` and changes nothing, and
-so does a write that sets ``CTRL.ENABLE`` while the write timings break their
-relations to ``T_WL`` (see Timing registers). Reserved bits read 0. A write
-to a read-only register is ignored without ``PSLVERR``. ``o_apb_pready`` is
-high in every cycle outside reset.
+in every cycle from the second cycle after reset ends, so every access takes
+two cycles, also one whose setup phase is the first cycle after reset. A read
+returns the value that the register holds in the cycle of its setup phase.
+``LOG_DATA0`` and ``LOG_DATA1`` are the exception and return the oldest record
+of the cycle of the access phase. An access to an address not listed reads 0
+and gets ``PSLVERR``. A write to a register marked *locked* while
+``CTRL.ENABLE`` is 1 gets ``PSLVERR`` and changes nothing, and so does a write
+that sets ``CTRL.ENABLE`` while the write timings break their relations to
+``T_WL`` (see Timing registers). Reserved bits read 0. A write to a read-only
+register is ignored without ``PSLVERR``.
 
 The following rules complete the table:
 
 * ``CAPACITY`` reads back the value written. Only values up to the build
   maximum take effect.
-* A ``DEV_MARK`` write that names device 5 or above for a built rank gets
-  ``PSLVERR`` and changes nothing. Bytes of ranks or subchannels that are not
-  built read 0 and ignore writes, and so do their ``CE_COUNT`` and ``UE_COUNT``.
+* A ``DEV_MARK`` write that names device 5 or above in a byte of a built rank
+  whose valid bit is set gets ``PSLVERR`` and changes nothing. Bytes of ranks
+  or subchannels that are not built read 0 and ignore writes, and so do their
+  ``CE_COUNT`` and ``UE_COUNT``.
 * ``INT_STATUS.DEGRADED`` is set when the valid bit of any mark goes from 0 to
   1, whether software or the recovery engine sets it. ``STATUS.DEGRADED``
   follows the valid bits. A mark that the recovery engine sets in the cycle of
@@ -1319,12 +1397,15 @@ The following rules complete the table:
   stored-poison and scrub-poison records. Stray read data gives a record but
   no interrupt. ``INT_STATUS.ISOLATION`` is set by isolation-result records
   and ``INT_STATUS.RH_SWEEP`` by row-hammer sweep records.
-* Records of the recovery engine, the scrubber and the tracker of one
+* Records of the recovery engine, the write queue and the tracker of one
   subchannel pass a merge buffer of four records ahead of the log. A record
   that finds it full is lost, counted in ``LOG_STATUS`` and sets
   ``INT_STATUS.LOG_OVERFLOW``, as a record lost at the log does.
 * The event counters at 0x180 and above count every event, also those whose
   record was lost, and saturate.
+* A field of ``LOG_DATA0`` or ``LOG_DATA1`` that the record type does not
+  name reads 0. The bank group of a record is the one sent to the DRAM, so
+  with ``MAP.BG_HASH`` set it is the hashed one.
 * Records that arrive in one cycle are stored in subchannel order. A
   ``LOG_POP`` in the same cycle frees room for an arriving record. A pop of an
   empty log does nothing.
@@ -1363,10 +1444,11 @@ The following rules complete the table:
      - ``STATUS``
      - RO
      - 0, apart from the live bits ``INIT_DONE`` (``i_phy_init_done``) and
-       ``IDLE`` (1 with nothing in flight)
+       ``IDLE`` (1 while the front end, the read and write queues and the PHY
+       interface hold no request and no data)
      - [0] ``RUNNING``, [1] ``INIT_DONE``, [2] ``IDLE``, [3] ``ADR_ACTIVE``,
        [4] ``ADR_DONE``, [5] ``ISOLATING`` (an isolation runs or is queued),
-       [6] ``RH_SWEEP`` (a sweep runs), [11:8] ``DEGRADED``, [15:12]
+       [6] ``RH_SWEEP`` (a sweep runs or waits), [11:8] ``DEGRADED``, [15:12]
        ``POWER_DOWN``, [19:16] ``SELF_REFRESH``, each bit ``2s + r``
    * - 0x010
      - ``MAP``
@@ -1429,7 +1511,8 @@ The following rules complete the table:
      - ``PERSIST_COUNT``
      - RO
      - 0
-     - Persistent line writes accepted, wraps
+     - Line writes of persistent writes (see Persistent window and fences),
+       wraps
    * - 0x040 to 0x0A0
      - ``T_*``
      - RW, locked
@@ -1483,7 +1566,7 @@ The following rules complete the table:
        read data, 6 isolation start, 7 isolation result, 8 device marked
        (device field), 9 hard single-bit fault (device, beat and syndrome of
        the bit), 10 scrub correction, 11 scrub poison, 12 row-hammer sweep
-       (rank and evicted row). Results: 0 clean, 1 transient, 2 hard
+       (rank, bank group, bank and row). Results: 0 clean, 1 transient, 2 hard
        single-bit fault, 3 device marked (device field), 4 several devices, 5
        skipped
    * - 0x0DC
