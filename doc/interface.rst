@@ -1015,7 +1015,11 @@ read and a scrub read follow the same rule. A hard single-bit fault found by
 an earlier isolation does not release a correction, because a multi-bit
 error of another device can give the same syndrome in the same beat. Every
 corrected read of a line whose stuck bit differs from its data therefore
-costs an isolation.
+costs an isolation. A host read of such a line, in a rank without a mark and
+with no other isolation in its subchannel, is read from DRAM five times (the
+first read and the verified read of the read queue, the step 2 read and the
+two pattern reads), and ``CE_COUNT`` grows by 3, because the verified read is
+corrected again.
 
 Waiting reads
 ~~~~~~~~~~~~~
@@ -1093,7 +1097,11 @@ of line ``L`` in rank ``r`` runs in this order:
           uncorrectable
       * - One device fails at two or more bits
         - device marked for rank ``r``
-        - the raw line saved in step 2, unchanged
+        - the raw line saved in step 2, unchanged, if step 2 was
+          uncorrectable or corrected a bit of this device. If it corrected a
+          bit of another device, the corrected data, or the poison signature
+          when an error in the failing bits of this device in that beat
+          could give the same syndrome
       * - Two or more devices fail
         - several devices, nothing marked
         - the poison signature, because the correction of step 2 cannot be
@@ -1101,7 +1109,10 @@ of line ``L`` in rank ``r`` runs in this order:
 
    Before a mark is set, the valid bit of the rank's mark is read again. If
    software or another isolation has set it since step 2, the result is
-   skipped, nothing is marked and the saved raw line is written back.
+   skipped, nothing is marked, and the line is written back as for a marked
+   device. Erasure decoding of a raw line would move a corrected bit of
+   another device into the marked device, and a correction that the failing
+   device can also explain leaves no way to tell which data is right.
 
 5. Write back as the table says (the poison signature and the corrected data
    with normal encoding, the saved raw line with ECC bypassed), log the
@@ -1122,7 +1133,10 @@ it, even if host or RMW requests are merged into it later. Every record of an
 isolation names its line. The isolation-result record also carries the
 result code, and the device when one was marked. The hard single-bit fault
 record carries the device and beat of the failing bit, and its column of
-``H`` as the syndrome. A step 2 verdict of stored poison counts as clean,
+``H`` as the syndrome. ``ISO_COUNT[31:16]`` counts the isolations whose
+result is a hard single-bit fault. Such an isolation logs its records in the
+order isolation start, hard single-bit fault, stored poison (or scrub poison)
+if it writes the poison signature, and isolation result. A step 2 verdict of stored poison counts as clean,
 because the line already reads as poison, so nothing is written.
 
 A reset stops an isolation at once. The line then holds the pattern of step
@@ -1290,17 +1304,23 @@ while it is high. In ADR:
 When the synchronized ``i_adr_req`` falls, ``o_adr_done`` falls in the next
 cycle and the drain stops wherever it is. Each rank in self-refresh gets SRX
 once ``T_CKSRE`` has passed since its SRE. Acceptance stays stopped until
-every rank is out of self-refresh and ``T_XS`` has passed since its SRX. The
-held reads are then served, and the AXI readies rise again if
-``CTRL.ENABLE`` is 1. A rank leaving self-refresh starts with no refresh
-debt.
+every rank of every subchannel is out of self-refresh and ``T_XS`` has passed
+since its SRX, and the AXI readies then rise again if ``CTRL.ENABLE`` is 1.
+Until then the ranks that are awake work as outside an ADR. They serve the
+held reads, refresh and scrub, but no rank gets PDE. A rank leaving
+self-refresh starts with no refresh debt.
 
-A request that rises again before that starts a new drain with the ranks as
-they are. A rank counts as in self-refresh for ``o_adr_done`` only while no
-SRX to it is requested or on its way to the PHY. A rank that has left
-self-refresh waits ``T_XS``, is drained and gets SRE again. A rank still in
-self-refresh gets SRX in the drain only when a request of any requester
-needs it, and then follows the same steps.
+A request that rises again before acceptance resumes starts a new drain with
+the ranks as they are. A rank that has left self-refresh waits ``T_XS``, is
+drained and gets SRE again. An SRX that was already requested when the
+request came back may still go out, and its rank is then drained again in the
+same way. A rank still in self-refresh gets SRX in the drain only for work
+that the drain must finish, which is a queued write or RMW read of that rank,
+an isolation of a line of that rank, or a neighbor refresh or sweep of that
+rank. Held host reads and scrub reads never wake it. At the ports,
+``o_adr_done`` is low in the cycle before an SRX reaches the PHY and stays low
+until every rank has been in self-refresh for ``T_CKSRE`` again, and no
+command is on the PHY ports while ``o_adr_done`` is high.
 
 Special cases:
 
@@ -1351,8 +1371,8 @@ own pending and every bank closed, for ``PD_IDLE`` consecutive cycles, is sent P
 than ``T_CPDED`` and ``T_PD`` after PDE, as soon as any requester needs it, a
 refresh falls due, or an ADR starts. No command goes to the rank for ``T_XP``
 after PDX. A rank in power-down does not pull refreshes in. No PDE is sent
-while an ADR drain runs, so at any reset every rank is either awake or in
-self-refresh.
+from the rise of the synchronized ``i_adr_req`` until acceptance resumes after
+it, so at any reset every rank is either awake or in self-refresh.
 
 Each queue reports for every rank whether it holds a request for that rank,
 including reads that wait for an isolation and RMW reads. A rank enters
@@ -1597,7 +1617,7 @@ The following rules complete the table:
      - RO
      - 0
      - Isolations ended in subchannel ``s`` at 0x180 + 4s: [15:0] all,
-       [31:16] hard single-bit faults
+       [31:16] those with result hard single-bit fault
    * - 0x188, 0x18C
      - ``SCRUB_COUNT``
      - RO

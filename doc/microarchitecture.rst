@@ -35,7 +35,7 @@ Unit map
        |   |-- qz_rh_count      count-min tables, one per rank
        |   |-- qz_rh_table      recent-aggressor table, one per rank
        |   `-- qz_rh_mitig      trigger queue, remap, neighbor refresh, sweep
-       |-- qz_log_merge   records of recovery, scrub and tracker, buffer in qz_rec_buf
+       |-- qz_log_merge   records of recovery, write queue and tracker, buffer in qz_rec_buf
        `-- qz_phy_if      command ports, write-data delay, read FIFO
            |-- qz_ecc_enc
            `-- qz_ecc_dec
@@ -310,7 +310,9 @@ their take. A refresh machine asks for its REF after its precharge without
 the bank table, because its banks stay reserved and closed, so its steps are
 at least two cycles apart. A power request is also dropped in the cycle
 after its take, in which the bank table does not yet show the command, so
-its commands are at least three cycles apart.
+its commands are at least three cycles apart. It is dropped as well when its
+rank changes state without a take (a drain that starts or ends), because it
+was formed from the old state.
 
 In cycle ``t + 1`` the tables do not yet hold the command in ``row_issue_r``,
 so the scheduler's issue check masks, in that cycle only:
@@ -390,8 +392,9 @@ since the request was formed.
 No input of ``qz_sched`` reaches ``o_row_issue`` or ``o_row_bcast`` in one
 cycle. The paths from an input to an output that remain are the takes and
 the column command, which belong to the pick cycle, the look-ahead hold-back
-of ``can_act``, ``can_rd`` and ``can_wr``, and ``o_running`` and
-``o_sr_done``, which follow the enable and the write queue's occupancy.
+of ``can_act``, ``can_rd`` and ``can_wr``, ``o_running``, which follows the
+enable, and ``o_sr_done``, which follows the write queue's occupancy and
+``drain``.
 
 Derived timing values
 ~~~~~~~~~~~~~~~~~~~~~
@@ -461,7 +464,9 @@ delivers one ``dec_line_t`` per line, with its verdict, to ``qz_rq`` (source
 ``SRC_HOST``, ``idx`` is the tag) and ``qz_wq`` (source ``SRC_RMW``, ``idx`` is
 the slot). A host line whose verdict is uncorrectable on its first read is
 read once more by the same entry. A line that is uncorrectable on both reads,
-or stored poisoned, is returned with poison.
+or stored poisoned, is returned with poison. The error fields of a line name
+its lowest beat with a nonzero syndrome, that syndrome and the device of the
+correction, and ``err_device`` is 0 for an uncorrectable verdict.
 
 Write-queue pipeline rules
 --------------------------
@@ -614,11 +619,12 @@ issues one command pair or waits:
      - RD with normal decoding, keep the raw line (640 bits), the corrected
        data (512 bits), the verdict and the corrected beat and bit
    * - ``ZERO_WR``, ``ZERO_RD``
-     - raw WR of pattern A, raw RD, accumulate the failing bits of each device
+     - raw WR of pattern A, raw RD, sum up the failing bits of each device
    * - ``ONE_WR``, ``ONE_RD``
      - the same with the complement of pattern A
    * - ``CLASSIFY``
      - the result table of the specification, ``mark_set`` if one device
+       fails at two or more bits
    * - ``RESTORE``
      - WR of the corrected data, the poison signature or the saved raw line
    * - ``RELEASE``
@@ -637,23 +643,35 @@ queued to the release, and the queues read it to choose between poison and
 waiting. ``iso_done`` is high in the release cycle, in which ``blk`` is
 already low. In drain mode the engine goes on until its FIFO is empty and
 drops new scrub requests, and ``o_idle`` also waits for the write data of
-the last WR. A reset clears the FIFO, the step and the hard-bit table.
+the last WR. A reset clears the FIFO and the step.
 
 The engine is split in two. ``qz_recovery`` holds the request ports, the
-FIFO, the steps, the command requests, the records and the hard-bit table.
-``qz_recovery_data`` holds the saved line, the failing-bit map, the first
-classify stage and the write-data pipeline.
+FIFO, the steps, the command requests and the records.
+``qz_recovery_data`` holds the saved line, the pattern-test summary and the
+write-data pipeline.
 
-The engine keeps the last 16 hard single-bit faults (``hard_bit_t``) in
-flops and gives them to the PHY interface, which compares the address, beat
-and syndrome of a corrected line with them and sets ``known_bit`` in
-``dec_line``. A queue releases such a line as it releases an erasure
-correction.
+The pattern test keeps no map of failing bits. In the cycle a pattern line
+returns, one OR tree per data cycle of 8 beats and per device reduces the
+64 bits that differ from the pattern to a summary: any bit failed, two or
+more failed, and the beat and lane of the first. The summaries of both data
+cycles are registered, and in the next cycle they are merged with each other
+and with the summary of the first read-back. A device whose only failing
+bits in both read-backs sit at the same position has one failing bit. The
+summary of the second read-back is merged in the first cycle of
+``CLASSIFY``, and the result is decided in the second.
 
-The failing-bit map of the pattern test is 640 bits. The classify step
-counts the devices with any failing bit and compares the failing bits of the
-one device with the corrected bit of ``READ``. The compare is registered
-before the mark decision, so the step takes two cycles.
+The step also keeps the failing bits of the beat that ``READ`` corrected.
+For the one failing device ``d`` it multiplies the corrected syndrome by the
+inverse block of ``d``. If the correction lies outside ``d`` and every bit of
+that product is a failing lane of ``d`` in that beat, an error of ``d`` could
+have caused the syndrome, and the line is stored poisoned. If it lies
+outside ``d`` otherwise, the corrected data is written back. The log record
+of a hard single-bit fault takes the device, beat and ``H`` column of the
+failing bit from the summary.
+
+The queues and the scrubber release a corrected line of a rank without a
+mark only after an isolation of that line, whatever faults earlier
+isolations found in it.
 
 Waiting reads in the queues
 ---------------------------
@@ -727,7 +745,11 @@ read at once, and a fill passes the fill buffer as before, where it is dropped
 if a host write has made the entry full meanwhile. A host write can also make
 a waiting entry full, so its WR issues without the old line, and the entry
 leaves its wait when it retires. A line that is stored-poisoned, or
-uncorrectable twice after an isolation of its line, fills the entry poisoned. The command picks of the write queue (eligibility, age
+uncorrectable twice after an isolation of its line, fills the entry poisoned.
+The WR of a poisoned entry writes the poison signature, and in the cycle of
+its data the write queue sends a stored-poison record of the line to the log
+merge. A full-line write that clears the poison before the WR leaves no
+record. The command picks of the write queue (eligibility, age
 matrix and candidate registers) are split into ``qz_wq_pick``.
 
 The queues and the scrubber share these modules:
@@ -917,6 +939,23 @@ debt after SRX. The waits of ``T_XP``, ``T_XS``, ``T_CKSRE``, ``T_CPDED`` and
 ``T_PD`` are counted in ``qz_rank_timing``, so the eligibility vectors stay
 exact, and the vectors of a rank that ``qz_power`` holds are low.
 
+Outside a drain a rank in self-refresh asks for SRX once ``T_CKSRE`` allows.
+In a drain it asks only when its own drain work wakes it: a write-queue entry
+or candidate of the rank, or a request or held bank of the tracker or the
+recovery engine. Held host reads and scrub requests do not wake it, because
+the rank would get SRX again after every SRE. The wake is registered, so no
+candidate reaches ``o_sr_done`` in one cycle, and a registered SRX that a
+drain does not need is withdrawn at the port of ``qz_power``. The scheduler
+therefore checks an SRX against its timing only. ``o_sr_done`` counts a rank
+only while it is in self-refresh for ``T_CKSRE`` and no SRX to it is wanted,
+registered, or taken and not yet stepped, so ``o_adr_done``, a register
+behind it, is never high in the cycle of an SRX pick or the cycle after.
+``o_awake`` is high while every rank is awake or in power-down and each rank
+that has left self-refresh has passed ``T_XS``. It follows ``rank_ready``
+through a register, because ``rank_ready`` allows a pick whose command
+reaches the PHY a cycle later, and the readies must not rise before ``T_XS``
+has passed at the PHY.
+
 The queues report per rank whether they hold a request for it
 (``rank_pending``), so power control sees the host work of each rank. A
 rank is idle for power-down only while neither queue has a request pending
@@ -964,16 +1003,21 @@ has started, which it has once any command is on the PHY ports or a write was
 accepted. An ADR before that start holds the enable to the subchannels low
 until the request falls, so no start-up command goes out during it.
 Acceptance stops in the first cycle in which the synchronized request is
-high, and ``drain`` follows one cycle later from a register.
+high, and ``drain`` follows one cycle later from a register. Acceptance stays
+stopped while ``drain`` is high and until every subchannel reports
+``o_awake``. The same stop (``adr_hold``) goes to every subchannel, where it
+keeps each rank from counting as idle for power-down.
 
 Log merge
 ---------
 
-``qz_log_merge`` takes the records of ``qz_recovery``, ``qz_scrub`` and
+``qz_log_merge`` takes the records of ``qz_recovery``, ``qz_wq`` and
 ``qz_rh`` of one subchannel (at most one each per cycle), queues them in a
 four-entry buffer, and offers one per cycle to the log after the record of
 ``qz_phy_if``, which has no buffer. The log takes two records per subchannel
-per cycle.
+per cycle. The stored-poison record of the write queue comes with the WR of
+its entry, which issues only after the fill, so it reaches the log after the
+poison-read record of the RMW read.
 
 The buffer is ``qz_rec_buf``, which the error log in ``qz_regs_log`` also uses
 with 16 entries and the log's pop. It stores the records of one cycle in input

@@ -21,6 +21,7 @@ module qz_adr #(
     input  logic [NUM_SUBCH-1:0] i_rec_idle,
     input  logic [NUM_SUBCH-1:0] i_rh_idle,
     input  logic [NUM_SUBCH-1:0] i_sr_done,
+    input  logic [NUM_SUBCH-1:0] i_awake,
     output logic                 o_drain,
     output logic [NUM_SUBCH-1:0] o_drain_idle,
 
@@ -91,7 +92,10 @@ module qz_adr #(
 
   // Hold an enable written during an ADR before start-up until the request falls
   assign o_enable = i_enable && !unstarted_nxt;
-  assign o_stop_accept = i_adr_req;
+
+  // Keep acceptance stopped after the request falls until every rank is out
+  // of self-refresh and past T_XS
+  assign o_stop_accept = i_adr_req || drain_r || !(&i_awake);
   assign o_drain = drain_r;
   assign o_adr_active = i_adr_req;
   assign o_adr_done = done_r;
@@ -124,7 +128,11 @@ module qz_adr #(
 `ifndef SYNTHESIS
   // Done needs a request held for two cycles, and falls the cycle after it
   a_done_within_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_adr_done |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && o_adr_done |-> $past(
       i_adr_req
   ) && $past(
       i_adr_req, 2

@@ -144,6 +144,7 @@ module qz_dmc
   logic subch_enable;
   logic [NUM_SUBCH-1:0] drain_idle;
   logic [NUM_SUBCH-1:0] sr_done;
+  logic [NUM_SUBCH-1:0] subch_awake;
   logic [NUM_SUBCH-1:0] wq_empty;
   logic [NUM_SUBCH-1:0] phy_idle;
   logic [NUM_SUBCH-1:0] rec_idle;
@@ -240,6 +241,7 @@ module qz_dmc
       .i_rec_idle   (rec_idle),
       .i_rh_idle    (rh_idle),
       .i_sr_done    (sr_done),
+      .i_awake      (subch_awake),
       .o_drain      (adr_drain),
       .o_drain_idle (drain_idle),
       .o_adr_active (status.adr_active),
@@ -338,7 +340,9 @@ module qz_dmc
         .i_capacity_mib    (map_cfg.capacity_mib),
         .i_drain           (adr_drain),
         .i_drain_idle      (drain_idle[subch]),
+        .i_adr_hold        (adr_stop_accept),
         .o_sr_done         (sr_done[subch]),
+        .o_awake           (subch_awake[subch]),
         .o_wq_empty        (wq_empty[subch]),
         .o_phy_idle        (phy_idle[subch]),
         .o_rec_idle        (rec_idle[subch]),
@@ -433,7 +437,9 @@ module qz_dmc
         g_subch[s].u_subch.rh_act_block != '0;
 
     a_drain_idle_without_work :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && $rose(
         drain_idle[s]
     ) |-> !write_pending[s] && !iso_pending[s] && !mitig_pending[s])
     else
@@ -457,6 +463,18 @@ module qz_dmc
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_adr_done && adr_drain |-> power_state[s].self_refresh[NUM_RANKS-1:0] == '1)
     else $error("ADR done with a rank of subchannel %0d out of self-refresh", s);
+
+    // No command is on its way to a rank while done is high
+    a_done_phy_quiet :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_adr_done && adr_drain |-> !o_phy_row_valid[s] && !o_phy_col_valid[s])
+    else $error("ADR done with a command on the PHY port of subchannel %0d", s);
+
+    // A request is accepted only once every rank has left self-refresh
+    a_accept_awake :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axi_awready || o_axi_arready |-> power_state[s].self_refresh[NUM_RANKS-1:0] == '0)
+    else $error("AXI ready with a rank of subchannel %0d in self-refresh", s);
   end
 
   // No burst enters the front end while acceptance is off or in ADR

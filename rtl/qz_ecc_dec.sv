@@ -3,23 +3,18 @@
 module qz_ecc_dec
   import qz_pkg::*;
   import qz_ecc_pkg::*;
-#(
-    parameter int HARD_BITS = 16
-) (
-    input  logic                                       i_clk,
-    input  logic                                       i_rst_n,
-    input  logic                                       i_valid,
-    input  logic                                       i_first,
-    input  logic      [PHY_DATA_W-1:0]                 i_beats,
-    input  src_e                                       i_src,
-    input  logic      [  WQ_IDX_W-1:0]                 i_idx,
-    input  logic      [    RANK_W-1:0]                 i_rank,
-    input  dev_mark_t                                  i_mark,
-    input  logic      [ HARD_BITS-1:0]                 i_known_valid,
-    input  logic      [ HARD_BITS-1:0][BEAT_IDX_W-1:0] i_known_beat,
-    input  logic      [ HARD_BITS-1:0][SYNDROME_W-1:0] i_known_syndrome,
-    output logic                                       o_valid,
-    output dec_line_t                                  o_line
+(
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_valid,
+    input  logic                       i_first,
+    input  logic      [PHY_DATA_W-1:0] i_beats,
+    input  src_e                       i_src,
+    input  logic      [  WQ_IDX_W-1:0] i_idx,
+    input  logic      [    RANK_W-1:0] i_rank,
+    input  dev_mark_t                  i_mark,
+    output logic                       o_valid,
+    output dec_line_t                  o_line
 );
 
   localparam int CYCLE_BEAT_W = $clog2(BEATS_PER_CYCLE);
@@ -49,9 +44,6 @@ module qz_ecc_dec
   logic       [       WQ_IDX_W-1:0]                 s1_idx_r;
   logic       [         RANK_W-1:0]                 s1_rank_r;
   dev_mark_t                                        s1_mark_r;
-  logic       [      HARD_BITS-1:0]                 s1_known_valid_r;
-  logic       [      HARD_BITS-1:0][BEAT_IDX_W-1:0] s1_known_beat_r;
-  logic       [      HARD_BITS-1:0][SYNDROME_W-1:0] s1_known_syndrome_r;
 
   // Stage 2 logic
   logic       [BEATS_PER_CYCLE-1:0][ BEAT_BITS-1:0] flips;
@@ -61,7 +53,7 @@ module qz_ecc_dec
   logic       [ HALF_LINE_BITS-1:0]                 half_data;
   half_t                                            half;
   logic       [    DEVICE_BITS-1:0][SYNDROME_W-1:0] mark_inverse;
-  logic       [    DEVICE_BITS-1:0]                 erasure_error       [BEATS_PER_CYCLE];
+  logic       [    DEVICE_BITS-1:0]                 erasure_error  [BEATS_PER_CYCLE];
 
   // Stage 2 registers
   half_t                                            held_r;
@@ -71,7 +63,6 @@ module qz_ecc_dec
   dec_line_t                                        line_nxt;
   logic                                             line_uncorr;
   logic                                             line_corrected;
-  logic                                             known_match;
 
   function automatic logic [SYNDROME_W-1:0] syndrome_of(logic [BEAT_BITS-1:0] beat);
     logic [SYNDROME_W-1:0] syndrome;
@@ -103,25 +94,15 @@ module qz_ecc_dec
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s1_src_r         <= SRC_HOST;
-      s1_idx_r         <= '0;
-      s1_rank_r        <= '0;
-      s1_mark_r        <= '0;
-      s1_known_valid_r <= '0;
+      s1_src_r  <= SRC_HOST;
+      s1_idx_r  <= '0;
+      s1_rank_r <= '0;
+      s1_mark_r <= '0;
     end else if (i_valid && i_first) begin
-      s1_src_r         <= i_src;
-      s1_idx_r         <= i_idx;
-      s1_rank_r        <= i_rank;
-      s1_mark_r        <= i_mark;
-      s1_known_valid_r <= i_known_valid;
-    end
-  end
-
-  // Hard single-bit faults known for this line
-  always_ff @(posedge i_clk) begin
-    if (i_valid && i_first) begin
-      s1_known_beat_r     <= i_known_beat;
-      s1_known_syndrome_r <= i_known_syndrome;
+      s1_src_r  <= i_src;
+      s1_idx_r  <= i_idx;
+      s1_rank_r <= i_rank;
+      s1_mark_r <= i_mark;
     end
   end
 
@@ -256,13 +237,10 @@ module qz_ecc_dec
       line_nxt.err_device   = half.fail_device;
     end
 
-    // Flag a single-bit correction that an isolation already found hard
-    known_match = 1'b0;
-    for (int e = 0; e < HARD_BITS; e++) begin
-      known_match |= s1_known_valid_r[e] && s1_known_beat_r[e] == line_nxt.err_beat &&
-          s1_known_syndrome_r[e] == line_nxt.err_syndrome;
+    // Name no device for an uncorrectable line
+    if (line_nxt.verdict == VERDICT_UNCORR) begin
+      line_nxt.err_device = '0;
     end
-    line_nxt.known_bit = known_match && line_nxt.verdict == VERDICT_CORRECTED && !s1_mark_r.valid;
   end
 
   always_ff @(posedge i_clk) begin
@@ -289,7 +267,9 @@ module qz_ecc_dec
   else $error("first half of a line not followed by its second half");
 
   a_first_precedes_second :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_first |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_valid && !i_first |-> $past(
       i_valid && i_first
   ))
   else $error("second half of a line without its first half");
@@ -310,10 +290,17 @@ module qz_ecc_dec
   else $error("decoder control input unknown");
 
   a_erasure_never_uncorrectable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_valid && $past(
       s1_mark_r.valid
   ) |-> o_line.verdict != VERDICT_UNCORR)
   else $error("uncorrectable verdict in erasure mode");
+
+  a_uncorr_no_device :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_valid && o_line.verdict == VERDICT_UNCORR |-> o_line.err_device == '0)
+  else $error("uncorrectable line names a device");
 
   a_output_valid_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid))

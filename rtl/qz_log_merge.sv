@@ -10,8 +10,8 @@ module qz_log_merge
     input  logic                  i_rst_n,
     input  logic                  i_rec_valid,
     input  log_rec_t              i_rec,
-    input  logic                  i_scrub_valid,
-    input  log_rec_t              i_scrub,
+    input  logic                  i_wq_valid,
+    input  log_rec_t              i_wq,
     input  logic                  i_rh_valid,
     input  log_rec_t              i_rh,
     output logic                  o_valid,
@@ -25,8 +25,8 @@ module qz_log_merge
   log_rec_t [SOURCES-1:0] in_rec;
 
   // Take the sources in a fixed order
-  assign in_valid = {i_rh_valid, i_scrub_valid, i_rec_valid};
-  assign in_rec   = {i_rh, i_scrub, i_rec};
+  assign in_valid = {i_rh_valid, i_wq_valid, i_rec_valid};
+  assign in_rec   = {i_rh, i_wq, i_rec};
 
   // Send the oldest record every cycle, which frees its place at once
   /* verilator lint_off PINCONNECTEMPTY */

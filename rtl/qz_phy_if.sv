@@ -5,8 +5,7 @@ module qz_phy_if
 #(
     parameter int NUM_RANKS = 2,
     parameter int WL_MAX = 16,
-    parameter int RD_DEPTH = 32,
-    parameter int HARD_BITS = 16
+    parameter int RD_DEPTH = 32
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,14 +21,13 @@ module qz_phy_if
     output logic      [NUM_RANKS-1:0] o_rank_idle,
 
     // Scheduler, write queue and recovery engine
-    input  row_issue_t                   i_row_issue,
-    input  col_issue_t                   i_col_issue,
-    input  logic                         i_wr_data_valid,
-    input  wr_data_t                     i_wr_data,
-    input  logic                         i_rec_wr_data_valid,
-    input  rec_wr_data_t                 i_rec_wr_data,
-    input  hard_bit_t    [HARD_BITS-1:0] i_hard_bits,
-    output logic                         o_rd_credit_ok,
+    input  row_issue_t   i_row_issue,
+    input  col_issue_t   i_col_issue,
+    input  logic         i_wr_data_valid,
+    input  wr_data_t     i_wr_data,
+    input  logic         i_rec_wr_data_valid,
+    input  rec_wr_data_t i_rec_wr_data,
+    output logic         o_rd_credit_ok,
 
     // Decoded lines and error records
     output logic      o_dec_valid,
@@ -138,9 +136,6 @@ module qz_phy_if
   rd_entry_t                                              rd_head;
   dev_mark_t   [      NUM_RANKS-1:0]                      mark_r;
   dev_mark_t                                              rd_mark;
-  logic        [      HARD_BITS-1:0]                      known_valid;
-  logic        [      HARD_BITS-1:0][     BEAT_IDX_W-1:0] known_beat;
-  logic        [      HARD_BITS-1:0][     SYNDROME_W-1:0] known_syndrome;
 
   // Read data
   logic                                                   rdata_valid_r;
@@ -438,34 +433,18 @@ module qz_phy_if
     end
   end
 
-  // Find the known hard single-bit faults of the line
-  always_comb begin
-    for (int e = 0; e < HARD_BITS; e++) begin
-      known_valid[e] = i_hard_bits[e].valid && i_hard_bits[e].addr.rank == rd_head.addr.rank &&
-          i_hard_bits[e].addr.row == rd_head.addr.row && i_hard_bits[e].addr.bg == rd_head.addr.bg &&
-          i_hard_bits[e].addr.bank == rd_head.addr.bank && i_hard_bits[e].addr.col == rd_head.addr.col;
-      known_beat[e] = i_hard_bits[e].beat;
-      known_syndrome[e] = i_hard_bits[e].syndrome;
-    end
-  end
-
-  qz_ecc_dec #(
-      .HARD_BITS(HARD_BITS)
-  ) u_dec (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_valid         (dec_in_valid),
-      .i_first         (rdata_accept),
-      .i_beats         (rdata_r),
-      .i_src           (rd_head.src),
-      .i_idx           (rd_head.idx),
-      .i_rank          (rd_head.addr.rank),
-      .i_mark          (rd_mark),
-      .i_known_valid   (known_valid),
-      .i_known_beat    (known_beat),
-      .i_known_syndrome(known_syndrome),
-      .o_valid         (dec_valid),
-      .o_line          (dec_line)
+  qz_ecc_dec u_dec (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(dec_in_valid),
+      .i_first(rdata_accept),
+      .i_beats(rdata_r),
+      .i_src  (rd_head.src),
+      .i_idx  (rd_head.idx),
+      .i_rank (rd_head.addr.rank),
+      .i_mark (rd_mark),
+      .o_valid(dec_valid),
+      .o_line (dec_line)
   );
 
   assign o_dec_valid = dec_valid;
@@ -551,7 +530,9 @@ module qz_phy_if
   else $error("write data missing the cycle after its WR");
 
   a_wr_data_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_push |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && wr_push |-> $past(
       o_phy_col_valid && o_phy_col_wr
   ))
   else $error("write data without a WR");

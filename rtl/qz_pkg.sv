@@ -181,13 +181,12 @@ package qz_pkg;
   } verdict_e;
 
   // Decoded line from the ECC decoder, routed by its source. A corrected
-  // verdict is provisional unless erasure or known_bit is set.
+  // verdict is provisional unless erasure is set.
   typedef struct packed {
     src_e                  src;
     logic [WQ_IDX_W-1:0]   idx;
     logic [RANK_W-1:0]     rank;
     logic                  erasure;
-    logic                  known_bit;
     verdict_e              verdict;
     logic [BEAT_IDX_W-1:0] err_beat;
     logic [SYNDROME_W-1:0] err_syndrome;
@@ -339,14 +338,6 @@ package qz_pkg;
     logic      raw;
     line_raw_t beats;
   } rec_wr_data_t;
-
-  // Hard single-bit fault found by an isolation
-  typedef struct packed {
-    logic                  valid;
-    dram_addr_t            addr;
-    logic [BEAT_IDX_W-1:0] beat;
-    logic [SYNDROME_W-1:0] syndrome;
-  } hard_bit_t;
 
   // Hardware device mark of one rank
   typedef struct packed {

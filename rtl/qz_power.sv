@@ -22,6 +22,7 @@ module qz_power
     input  logic         [NUM_RANKS-1:0] i_can_srx,
     input  logic         [NUM_RANKS-1:0] i_can_pde,
     input  logic         [NUM_RANKS-1:0] i_can_pdx,
+    input  logic         [NUM_RANKS-1:0] i_rank_ready,
     output logic         [NUM_RANKS-1:0] o_asleep,
     output logic         [NUM_RANKS-1:0] o_self_refresh,
     output logic                         o_req_valid,
@@ -30,7 +31,8 @@ module qz_power
     output logic         [   RANK_W-1:0] o_req_rank,
     input  logic                         i_take,
     output power_state_t                 o_power_state,
-    output logic                         o_sr_done
+    output logic                         o_sr_done,
+    output logic                         o_awake
 );
 
   typedef enum logic [1:0] {
@@ -44,6 +46,18 @@ module qz_power
   pwr_state_e [NUM_RANKS-1:0] state_nxt;
   logic [NUM_RANKS-1:0][PD_IDLE_W-1:0] idle_count_r;
   logic [NUM_RANKS-1:0][PD_IDLE_W-1:0] idle_count_nxt;
+
+  // Register the wake of each rank for its SRX in a drain, so that the
+  // candidate paths stay off o_sr_done
+  logic [NUM_RANKS-1:0] wake_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_r <= '0;
+    end else begin
+      wake_r <= i_wake;
+    end
+  end
 
   // Form the request of each rank
   logic [NUM_RANKS-1:0] want_urgent;
@@ -77,7 +91,7 @@ module qz_power
           end
         end
         default: begin
-          want_urgent[r] = i_active && !i_drain && i_can_srx[r];
+          want_urgent[r] = i_active && (!i_drain || wake_r[r]) && i_can_srx[r];
           urgent_cmd[r]  = ROW_SRX;
         end
       endcase
@@ -114,20 +128,40 @@ module qz_power
 
   // Register the request, and follow a take from row_issue_r
   // The request is dropped in the cycle of its take and in the next one, in
-  // which the state and the bank table do not yet show the command.
+  // which the state and the bank table do not yet show the command, and when
+  // its rank changes state without a take. An SRX formed before a drain is
+  // withdrawn in the drain unless work of its rank needs it.
+  logic req_valid_r;
+  logic req_stale;
+  logic req_srx_held;
   logic take_r;
   row_cmd_e take_cmd_r;
   logic [RANK_W-1:0] take_rank_r;
 
+  always_comb begin
+    req_stale = 1'b0;
+    req_srx_held = 1'b0;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (req_rank == RANK_W'(r)) begin
+        req_stale = (state_nxt[r] != state_r[r]);
+      end
+      if (o_req_rank == RANK_W'(r)) begin
+        req_srx_held = i_drain && (o_req_cmd == ROW_SRX) && !wake_r[r];
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_req_valid <= 1'b0;
+      req_valid_r <= 1'b0;
       take_r      <= 1'b0;
     end else begin
-      o_req_valid <= req_valid && !i_take && !take_r;
+      req_valid_r <= req_valid && !i_take && !take_r && !req_stale;
       take_r      <= i_take;
     end
   end
+
+  assign o_req_valid = req_valid_r && !req_srx_held;
 
   always_ff @(posedge i_clk) begin
     o_req_urgent <= req_urgent;
@@ -193,8 +227,25 @@ module qz_power
     end
   end
 
+  // Mark each rank from its SRX until T_XS has passed
+  logic [NUM_RANKS-1:0] exiting_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      exiting_r <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        exiting_r[r] <= (state_r[r] == PWR_SR) || (exiting_r[r] && !i_rank_ready[r]);
+      end
+    end
+  end
+
   // Report the rank states
+  // A rank counts as settled in self-refresh only while no SRX to it is
+  // wanted, registered, or taken and not yet stepped.
+  logic [NUM_RANKS-1:0] srx_pending;
   logic [NUM_RANKS-1:0] sr_settled;
+  logic [NUM_RANKS-1:0] rank_awake;
 
   always_comb begin
     o_power_state = '0;
@@ -203,12 +254,17 @@ module qz_power
       o_self_refresh[r] = (state_r[r] == PWR_SR);
       o_power_state.power_down[r] = (state_r[r] == PWR_DOWN);
       o_power_state.self_refresh[r] = (state_r[r] == PWR_SR);
-      sr_settled[r] = (state_r[r] == PWR_SR) && i_can_srx[r];
+      srx_pending[r] = ((state_r[r] == PWR_SR) && want_urgent[r]) ||
+          (o_req_valid && (o_req_cmd == ROW_SRX) && (o_req_rank == RANK_W'(r))) ||
+          (take_r && (take_cmd_r == ROW_SRX) && (take_rank_r == RANK_W'(r)));
+      sr_settled[r] = (state_r[r] == PWR_SR) && i_can_srx[r] && !srx_pending[r];
+      rank_awake[r] = ((state_r[r] == PWR_AWAKE) && !exiting_r[r]) || (state_r[r] == PWR_DOWN);
     end
   end
 
   // A controller that has sent no command since reset has nothing to put to sleep
   assign o_sr_done = !i_started || (&sr_settled);
+  assign o_awake   = &rank_awake;
 
 `ifndef SYNTHESIS
 `ifndef FORMAL

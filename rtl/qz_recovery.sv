@@ -3,8 +3,7 @@
 module qz_recovery
   import qz_pkg::*;
 #(
-    parameter int NUM_RANKS = 2,
-    parameter int HARD_BITS = 16
+    parameter int NUM_RANKS = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -39,15 +38,14 @@ module qz_recovery
     output line_bcast_t o_rec_hold,
 
     // PHY interface
-    output logic                         o_wr_data_valid,
-    output rec_wr_data_t                 o_wr_data,
-    input  logic                         i_dec_valid,
-    // A decoded line's index and rank are not needed here.
+    output logic         o_wr_data_valid,
+    output rec_wr_data_t o_wr_data,
+    input  logic         i_dec_valid,
+    // A decoded line's index, rank and device field are not needed here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dec_line_t                    i_dec_line,
+    input  dec_line_t    i_dec_line,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  line_raw_t                    i_raw_line,
-    output hard_bit_t    [HARD_BITS-1:0] o_hard_bits,
+    input  line_raw_t    i_raw_line,
 
     // Queues and ADR
     output line_bcast_t o_blk,
@@ -65,7 +63,6 @@ module qz_recovery
   localparam int NUM_PORTS = 3;
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
-  localparam int HARD_PTR_W = $clog2(HARD_BITS);
   localparam int FAIL_COUNT_W = $clog2(NUM_DEVICES + 1);
 
   typedef enum logic [3:0] {
@@ -133,9 +130,6 @@ module qz_recovery
 
   // Step 2 verdict
   logic                           read_uncorr_r;
-  logic        [  BEAT_IDX_W-1:0] read_beat_r;
-  logic        [  SYNDROME_W-1:0] read_syndrome_r;
-  logic        [    DEVICE_W-1:0] read_device_r;
 
   // Commands
   logic                           cmd_step;
@@ -149,16 +143,13 @@ module qz_recovery
 
   // Data path
   logic        [ NUM_DEVICES-1:0] dev_fail;
-  logic                           only_corrected;
+  logic                           one_bit;
+  logic        [    DEVICE_W-1:0] bit_device;
+  logic        [  BEAT_IDX_W-1:0] bit_beat;
+  logic        [  SYNDROME_W-1:0] bit_syndrome;
+  logic        [ NUM_DEVICES-1:0] corr_outside;
+  logic        [ NUM_DEVICES-1:0] corr_alias;
   logic                           wr_busy;
-
-  // Known hard bits
-  logic        [   HARD_BITS-1:0] hard_valid_r;
-  dram_addr_t                     hard_addr_r        [  HARD_BITS];
-  logic        [  BEAT_IDX_W-1:0] hard_beat_r        [  HARD_BITS];
-  logic        [  SYNDROME_W-1:0] hard_syndrome_r    [  HARD_BITS];
-  logic        [  HARD_PTR_W-1:0] hard_ptr_r;
-  logic                           hard_known;
 
   // Outputs
   logic                           mark_valid_r;
@@ -273,13 +264,15 @@ module qz_recovery
     decide_hard        = 1'b0;
     if (fail_count == '0) begin
       result_nxt = ISO_TRANSIENT;
-    end else if (only_corrected) begin
-      result_nxt         = ISO_HARD_BIT;
-      restore_poison_nxt = 1'b0;
-      decide_hard        = decide;
+    end else if (one_bit) begin
+      result_nxt  = ISO_HARD_BIT;
+      decide_hard = decide;
     end else if (fail_count == FAIL_COUNT_W'(1)) begin
-      restore_raw_nxt    = 1'b1;
-      restore_poison_nxt = 1'b0;
+      // Keep the raw line for erasure decoding, unless step 2 corrected a bit
+      // of another device. An error that the failing lanes could also have
+      // caused leaves no way to tell which data is right.
+      restore_raw_nxt    = (dev_fail & corr_outside) == '0;
+      restore_poison_nxt = (dev_fail & corr_alias) != '0;
       if (rank_marked) begin
         result_nxt = ISO_SKIPPED;
       end else begin
@@ -407,10 +400,7 @@ module qz_recovery
 
   always_ff @(posedge i_clk) begin
     if (step_r == STEP_READ && line_back) begin
-      read_uncorr_r   <= i_dec_line.verdict == VERDICT_UNCORR;
-      read_beat_r     <= i_dec_line.err_beat;
-      read_syndrome_r <= i_dec_line.err_syndrome;
-      read_device_r   <= i_dec_line.err_device;
+      read_uncorr_r <= i_dec_line.verdict == VERDICT_UNCORR;
     end
     if (decide) begin
       mark_device_r <= fail_device;
@@ -464,9 +454,13 @@ module qz_recovery
       .i_save          (step_r == STEP_READ && line_back),
       .i_first_pattern (step_r == STEP_ZERO_RD && line_back),
       .i_second_pattern(step_r == STEP_ONE_RD && line_back),
-      .i_classify      (step_r == STEP_CLASSIFY && !classify_second_r),
       .o_dev_fail      (dev_fail),
-      .o_only_corrected(only_corrected),
+      .o_one_bit       (one_bit),
+      .o_bit_device    (bit_device),
+      .o_bit_beat      (bit_beat),
+      .o_bit_syndrome  (bit_syndrome),
+      .o_corr_outside  (corr_outside),
+      .o_corr_alias    (corr_alias),
       .i_wr_take       (wr_take),
       .i_wr_pattern    (step_r != STEP_RESTORE),
       .i_wr_complement (step_r == STEP_ONE_WR),
@@ -476,42 +470,6 @@ module qz_recovery
       .o_wr_data       (o_wr_data),
       .o_wr_busy       (wr_busy)
   );
-
-  // Keep the last hard single-bit faults, each line and bit once
-  always_comb begin
-    hard_known = 1'b0;
-    for (int e = 0; e < HARD_BITS; e++) begin
-      hard_known |= hard_valid_r[e] && hard_addr_r[e] == run_r.addr &&
-          hard_beat_r[e] == read_beat_r && hard_syndrome_r[e] == read_syndrome_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hard_valid_r <= '0;
-      hard_ptr_r   <= '0;
-    end else if (decide_hard && !hard_known) begin
-      hard_valid_r[hard_ptr_r] <= 1'b1;
-      hard_ptr_r <= hard_ptr_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (decide_hard && !hard_known) begin
-      hard_addr_r[hard_ptr_r]     <= run_r.addr;
-      hard_beat_r[hard_ptr_r]     <= read_beat_r;
-      hard_syndrome_r[hard_ptr_r] <= read_syndrome_r;
-    end
-  end
-
-  always_comb begin
-    for (int e = 0; e < HARD_BITS; e++) begin
-      o_hard_bits[e].valid    = hard_valid_r[e];
-      o_hard_bits[e].addr     = hard_addr_r[e];
-      o_hard_bits[e].beat     = hard_beat_r[e];
-      o_hard_bits[e].syndrome = hard_syndrome_r[e];
-    end
-  end
 
   // One record per cycle: the start in the first cycle of the block, the mark
   // or hard bit when classified, the stored poison or scrub fix at the
@@ -544,9 +502,9 @@ module qz_recovery
       log_rec_r.device <= fail_device;
     end else if (decide_hard) begin
       log_rec_r.kind     <= LOG_HARD_BIT;
-      log_rec_r.device   <= read_device_r;
-      log_rec_r.beat     <= read_beat_r;
-      log_rec_r.syndrome <= read_syndrome_r;
+      log_rec_r.device   <= bit_device;
+      log_rec_r.beat     <= bit_beat;
+      log_rec_r.syndrome <= bit_syndrome;
     end else if (log_restore) begin
       if (!run_r.scrub) begin
         log_rec_r.kind <= LOG_POISON_SET;
@@ -674,7 +632,11 @@ module qz_recovery
   end
 
   a_start_of_queued_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_blk.valid) |-> blk_was_queued)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
+      o_blk.valid
+  ) |-> blk_was_queued)
   else $error("isolation started for a line that was not queued");
 
   a_one_outstanding_read :
@@ -694,13 +656,17 @@ module qz_recovery
   // A request follows the bank table: a column command on the open row, an
   // ACT to a closed bank, a PRE to a bank open on another row
   a_col_request_on_row :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_col.valid && line_bank == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_rec_col.valid && line_bank == $past(
       line_bank
   ) |-> line_bank.open && line_bank.row == o_rec_col.addr.row)
   else $error("column request to a bank that is not open on its row");
 
   a_row_request_needed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rec_row.valid && line_bank == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_rec_row.valid && line_bank == $past(
       line_bank
   ) |-> (o_rec_row.cmd == ROW_ACT && !line_bank.open) ||
       (o_rec_row.cmd == ROW_PRE && line_bank.open && line_bank.row != o_rec_row.addr.row))
@@ -718,7 +684,11 @@ module qz_recovery
   else $error("block dropped before the release");
 
   a_release_after_block :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iso_done.valid |-> $past(o_blk.valid))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_iso_done.valid |-> $past(
+      o_blk.valid
+  ))
   else $error("release without a block");
 
   a_one_mark :
@@ -726,12 +696,17 @@ module qz_recovery
   else $error("second mark in one isolation");
 
   a_no_mark_in_marked_rank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_set.valid |-> !$past(rank_marked))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_mark_set.valid |-> !$past(
+      rank_marked
+  ))
   else $error("mark set in a rank that was already marked");
 
   a_row_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rec_row.valid && !i_rec_row_take && line_bank == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_rec_row.valid && !i_rec_row_take && line_bank == $past(
       line_bank
   ) |=> $stable(
       o_rec_row
@@ -739,8 +714,9 @@ module qz_recovery
   else $error("row request changed without a change of its bank");
 
   a_col_request_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rec_col.valid && !i_rec_col_take && line_bank == $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && o_rec_col.valid && !i_rec_col_take && line_bank == $past(
       line_bank
   ) |=> $stable(
       o_rec_col

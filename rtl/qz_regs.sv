@@ -845,7 +845,9 @@ module qz_regs
   // The interrupt rises only on an event or an enable, and falls only when
   // software clears or disables its cause
   a_irq_rises_on_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $rose(
       o_irq
   ) |-> $past(
       ce_event || ue_event || mark_rise || overflow_event || (i_adr_done && !adr_done_r) ||
@@ -854,7 +856,9 @@ module qz_regs
   else $error("interrupt raised without an event or an enable");
 
   a_irq_falls_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $fell(
       o_irq
   ) |-> $past(
       wr_commit && (addr == REG_INT_STATUS || addr == REG_INT_ENABLE)

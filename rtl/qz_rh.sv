@@ -191,23 +191,26 @@ module qz_rh
 
   // Check each broadcast against the outputs of its pick, a cycle earlier
   a_take_issued :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_rh_row_take |-> i_row_bcast_valid && matches_request(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_rh_row_take |-> i_row_bcast_valid && matches_request(
       i_row_bcast, $past(o_rh_row)
   ))
   else $error("issued command differs from the tracker request it takes");
 
   a_held_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_row_bcast_valid && !i_rh_row_take &&
-      (i_row_bcast.cmd == ROW_ACT || i_row_bcast.cmd == ROW_PRE) |->
-      (bcast_bank & $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_row_bcast_valid && !i_rh_row_take &&
+      (i_row_bcast.cmd == ROW_ACT || i_row_bcast.cmd == ROW_PRE) |-> (bcast_bank & $past(
       o_act_block
   )) == '0)
   else $error("ACT or PRE of another requester to a held bank");
 
   a_mitig_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       o_mitig_only
   ) && i_row_bcast_valid && i_row_bcast.cmd == ROW_ACT |-> i_rh_row_take)
   else $error("ACT of another requester while only mitigation ACTs may issue");

@@ -671,7 +671,9 @@ module qz_rh_mitig
   else $error("take without a tracker request");
 
   a_sweep_row_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_state_r == SW_RUN && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && sweep_state_r == SW_RUN && $past(
       sweep_state_r
   ) == SW_RUN && sweep_row_r != $past(
       sweep_row_r
@@ -683,7 +685,9 @@ module qz_rh_mitig
   else $error("sweep row counter jumped from %0d to %0d", $past(sweep_row_r), sweep_row_r);
 
   a_sweep_row_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_state_r == SW_RUN && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && sweep_state_r == SW_RUN && $past(
       sweep_state_r
   ) == SW_IDLE |-> sweep_row_r == '0)
   else $error("sweep started at row %0d", sweep_row_r);

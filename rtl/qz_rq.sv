@@ -403,7 +403,7 @@ module qz_rq
   // Hold a provisional correction, and an uncorrectable pair while an
   // isolation runs, until an isolation ends
   assign dec_provisional = dec_host && i_dec_line.verdict == VERDICT_CORRECTED
-      && !i_dec_line.erasure && !i_dec_line.known_bit && !verified_r[dec_tag];
+      && !i_dec_line.erasure && !verified_r[dec_tag];
   assign dec_pair_wait = dec_pair && i_iso_busy && waits_r[dec_tag] != MAX_WAITS;
   assign dec_wait = dec_provisional || dec_pair_wait;
   assign dec_ask = dec_provisional || (dec_pair && !i_iso_busy);
@@ -761,7 +761,7 @@ module qz_rq
   a_no_release_provisional :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_deliver && i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure
-          && !i_dec_line.known_bit |-> own_end_r[dec_tag])
+          |-> own_end_r[dec_tag])
   else $error("correction released without an isolation of its line in its wait");
 
   a_dec_rank :
@@ -772,6 +772,8 @@ module qz_rq
 
   a_blk_no_rd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       i_blk.valid
   ) && i_blk.valid && $stable(
       i_blk.addr

@@ -80,10 +80,12 @@ module qz_sched
     // ADR drain and power-down
     input  logic                            i_drain,
     input  logic                            i_drain_idle,
+    input  logic                            i_adr_hold,
     input  logic         [   PD_IDLE_W-1:0] i_pd_idle,
     input  logic         [   NUM_RANKS-1:0] i_phy_rank_idle,
     output power_state_t                    o_power_state,
     output logic                            o_sr_done,
+    output logic                            o_awake,
     // PHY interface
     input  logic                            i_rd_credit_ok,
     output row_issue_t                      o_row_issue,
@@ -366,7 +368,11 @@ module qz_sched
   logic write_mode_r;
   logic writes_queued_any;
   logic [NUM_RANKS-1:0] rank_wanted;
+  logic [NUM_RANKS-1:0] read_wanted;
+  logic [NUM_RANKS-1:0] write_wanted;
   logic [NUM_RANKS-1:0] aux_wanted;
+  logic [NUM_RANKS-1:0] rh_rec_wanted;
+  logic [NUM_RANKS-1:0] scrub_wanted;
   logic [NUM_RANKS-1:0] rank_host_cmd;
   logic [NUM_RANKS-1:0] rank_cmd;
   logic [NUM_RANKS-1:0] rank_pending;
@@ -380,19 +386,21 @@ module qz_sched
 
   always_comb begin
     for (int r = 0; r < NUM_RANKS; r++) begin
-      rank_wanted[r] = (|bank_has_hit_r[r*BANKS_PER_RANK+:BANKS_PER_RANK]) ||
-          (i_rd_col_cand.valid && (i_rd_col_cand.addr.rank == RANK_W'(r))) ||
-          (i_rd_row_cand.valid && (i_rd_row_cand.addr.rank == RANK_W'(r))) ||
+      read_wanted[r] = (i_rd_col_cand.valid && (i_rd_col_cand.addr.rank == RANK_W'(r))) ||
+          (i_rd_row_cand.valid && (i_rd_row_cand.addr.rank == RANK_W'(r)));
+      write_wanted[r] = (|bank_has_hit_r[r*BANKS_PER_RANK+:BANKS_PER_RANK]) ||
           (i_wr_col_cand.valid && (i_wr_col_cand.addr.rank == RANK_W'(r))) ||
           (i_rmw_col_cand.valid && (i_rmw_col_cand.addr.rank == RANK_W'(r))) ||
           (i_wq_row_cand.valid && (i_wq_row_cand.addr.rank == RANK_W'(r)));
-      aux_wanted[r] = (|i_rh_act_block[r*BANKS_PER_RANK+:BANKS_PER_RANK]) ||
+      rank_wanted[r] = read_wanted[r] || write_wanted[r];
+      rh_rec_wanted[r] = (|i_rh_act_block[r*BANKS_PER_RANK+:BANKS_PER_RANK]) ||
           (i_rh_row.valid && (i_rh_row.addr.rank == RANK_W'(r))) ||
           (i_rec_row.valid && (i_rec_row.addr.rank == RANK_W'(r))) ||
           (i_rec_col.valid && (i_rec_col.addr.rank == RANK_W'(r))) ||
-          (i_rec_hold.valid && (i_rec_hold.addr.rank == RANK_W'(r))) ||
-          (i_scrub_row.valid && (i_scrub_row.addr.rank == RANK_W'(r))) ||
+          (i_rec_hold.valid && (i_rec_hold.addr.rank == RANK_W'(r)));
+      scrub_wanted[r] = (i_scrub_row.valid && (i_scrub_row.addr.rank == RANK_W'(r))) ||
           (i_scrub_col.valid && (i_scrub_col.addr.rank == RANK_W'(r)));
+      aux_wanted[r] = rh_rec_wanted[r] || scrub_wanted[r];
       rank_host_cmd[r] = (o_col_issue.valid && (o_col_issue.rank == RANK_W'(r))) ||
           (host_row_r && (row_issue_r.rank == RANK_W'(r)));
       rank_cmd[r] = (o_col_issue.valid && (o_col_issue.rank == RANK_W'(r))) ||
@@ -410,10 +418,19 @@ module qz_sched
       rank_pull_busy[r] = rank_busy[r] || rank_pending[r] || writes_queued_any ||
           (rank_quiet_r[r] < quiet_limit_r);
 
-      // Power-down needs a rank with nothing queued, open or owed
-      rank_idle[r] = serving && !i_drain && !rank_pending[r] && !rank_wanted[r] && !aux_wanted[r] &&
-          !rank_open[r] && i_phy_rank_idle[r] && !ref_valid[r] && !ref_owed[r];
-      rank_wake[r] = rank_pending[r] || rank_wanted[r] || aux_wanted[r] || ref_owed[r];
+      // Power-down needs a rank with nothing queued, open or owed, and no ADR
+      // from its rise until acceptance resumes
+      rank_idle[r] = serving && !i_drain && !i_adr_hold && !rank_pending[r] && !rank_wanted[r] &&
+          !aux_wanted[r] && !rank_open[r] && i_phy_rank_idle[r] && !ref_valid[r] && !ref_owed[r];
+
+      // Wake a rank in a drain only for work that the drain finishes, because
+      // the held host reads and the scrubber would take it out of self-refresh
+      // after every SRE
+      if (i_drain) begin
+        rank_wake[r] = i_wq_rank_pending[r] || write_wanted[r] || rh_rec_wanted[r];
+      end else begin
+        rank_wake[r] = rank_pending[r] || rank_wanted[r] || aux_wanted[r] || ref_owed[r];
+      end
     end
   end
 
@@ -452,6 +469,7 @@ module qz_sched
       .i_can_srx     (can_srx),
       .i_can_pde     (can_pde),
       .i_can_pdx     (can_pdx),
+      .i_rank_ready  (rank_ready),
       .o_asleep      (rank_asleep),
       .o_self_refresh(self_refresh),
       .o_req_valid   (pwr_valid),
@@ -460,7 +478,8 @@ module qz_sched
       .o_req_rank    (pwr_rank),
       .i_take        (pwr_take),
       .o_power_state (o_power_state),
-      .o_sr_done     (o_sr_done)
+      .o_sr_done     (o_sr_done),
+      .o_awake       (o_awake)
   );
 
   // Direction, forced to writes in drain mode
@@ -760,7 +779,9 @@ module qz_sched
 
     // A rank leaves self-refresh with no refresh debt
     a_no_debt_after_self_refresh :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) && $fell(
         self_refresh[r]
     ) |-> !ref_owed[r] && !ref_forced[r])
     else $error("rank %0d left self-refresh with a refresh owed", r);
@@ -768,7 +789,11 @@ module qz_sched
 
   // Hold in row_issue_r only the command picked in the cycle before
   a_row_issue_from_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) row_issue_r == $past(row_pick))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> row_issue_r == $past(
+      row_pick
+  ))
   else $error("row_issue_r differs from the row command picked in the cycle before");
 
   a_bcast_is_issue :
@@ -786,8 +811,11 @@ module qz_sched
   // Start no earlier than two cycles after the enable, when every value two
   // settle registers behind the timing inputs has settled
   a_settled_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (state_r != ST_IDLE) && (state_r != ST_INIT_WAIT) && ($past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && (state_r != ST_IDLE) && (state_r != ST_INIT_WAIT) && ($past(
       state_r
   ) == ST_INIT_WAIT) |-> $past(
       i_enable, 2
@@ -930,6 +958,13 @@ module qz_sched
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_sr_done && started && i_drain |-> (o_row_issue.cmd == ROW_NOP) && !o_col_issue.valid)
   else $error("command sent while self-refresh is reported done");
+
+  // Pick nothing while the ranks are reported asleep, and no SRX in the next
+  // cycle either, so that o_adr_done never covers an SRX on its way
+  a_asleep_nothing_in_flight :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_sr_done && started |=> (o_row_issue.cmd == ROW_NOP) ##1 (o_row_issue.cmd != ROW_SRX))
+  else $error("command picked or SRX requested while self-refresh is reported done");
 
 `endif
 

@@ -816,7 +816,8 @@ module qz_sched_arb
 
   // Check the registered request of power control
   // The request was formed a cycle before, so a PDE also needs its rank still
-  // idle, and PREab and SRE need the drain still high and SRX still low.
+  // idle, and PREab and SRE need the drain still high. Power control withdraws
+  // an SRX that a drain does not need.
   logic pwr_ok;
 
   always_comb begin
@@ -830,7 +831,7 @@ module qz_sched_arb
         ROW_PREAB: cmd_ok = i_can_preab[r] && free && i_drain;
         ROW_SRE:   cmd_ok = i_can_sre[r] && free && i_drain;
         ROW_PDX:   cmd_ok = i_can_pdx[r] && !mask_rank[r];
-        ROW_SRX:   cmd_ok = i_can_srx[r] && !mask_rank[r] && !i_drain;
+        ROW_SRX:   cmd_ok = i_can_srx[r] && !mask_rank[r];
         default:   cmd_ok = 1'b0;
       endcase
       if (i_pwr_rank == RANK_W'(r)) begin

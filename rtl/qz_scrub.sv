@@ -192,7 +192,7 @@ module qz_scrub
       && !retried_r[dec_rank];
   assign dec_ask = dec_scrub && !stopped && (i_dec_line.verdict == VERDICT_UNCORR
       ? retried_r[dec_rank]
-      : i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure && !i_dec_line.known_bit);
+      : i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure);
 
   // Load the request register only when it is free; a refused line waits
   assign iso_load = dec_ask && iso_req_free;
@@ -406,8 +406,9 @@ module qz_scrub
   // The scheduler gives the row take with the row broadcast, a cycle after
   // the pick, and the unit testbench in the cycle of the pick
   a_row_take_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_scrub_row_take |-> o_scrub_row.valid || $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_scrub_row_take |-> o_scrub_row.valid || $past(
       o_scrub_row.valid
   ))
   else $error("scrub row take without a request in its cycle or the cycle before");
@@ -445,6 +446,8 @@ module qz_scrub
 
   a_stopped_no_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       stopped
   ) && stopped |-> !col_r.valid && !row_r.valid)
   else $error("scrub request formed while scrubbing is stopped");

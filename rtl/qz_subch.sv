@@ -4,8 +4,7 @@ module qz_subch
   import qz_pkg::*;
 #(
     parameter int NUM_SUBCH = 2,
-    parameter int NUM_RANKS = 2,
-    parameter int HARD_BITS = 16
+    parameter int NUM_RANKS = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,7 +25,9 @@ module qz_subch
     // ADR drain
     input  logic i_drain,
     input  logic i_drain_idle,
+    input  logic i_adr_hold,
     output logic o_sr_done,
+    output logic o_awake,
     output logic o_wq_empty,
     output logic o_phy_idle,
     output logic o_rec_idle,
@@ -149,8 +150,8 @@ module qz_subch
   // Records for the merge buffer
   logic rec_log_valid;
   log_rec_t rec_log;
-  logic scrub_log_valid;
-  log_rec_t scrub_log;
+  logic wq_log_valid;
+  log_rec_t wq_log;
   logic rh_log_valid;
   log_rec_t rh_log;
 
@@ -194,7 +195,6 @@ module qz_subch
   // Recovery data path
   logic rec_wr_data_valid;
   rec_wr_data_t rec_wr_data;
-  hard_bit_t [HARD_BITS-1:0] hard_bits;
   line_raw_t raw_line;
 
   // Register the locked configuration once on entry. These registers change
@@ -304,6 +304,8 @@ module qz_subch
       .i_wq_row_take    (wq_row_take),
       .o_wr_data_valid  (wr_data_valid),
       .o_wr_data        (wr_data),
+      .o_log_valid      (wq_log_valid),
+      .o_log_rec        (wq_log),
       .i_dec_valid      (dec_valid),
       .i_dec_line       (dec_line),
       .o_count          (wq_count),
@@ -382,10 +384,12 @@ module qz_subch
       .o_scrub_col_take (scrub_col_take),
       .i_drain          (i_drain),
       .i_drain_idle     (i_drain_idle),
+      .i_adr_hold       (i_adr_hold),
       .i_pd_idle        (pd_idle_r),
       .i_phy_rank_idle  (phy_rank_idle),
       .o_power_state    (o_power_state),
       .o_sr_done        (o_sr_done),
+      .o_awake          (o_awake),
       .i_rd_credit_ok   (rd_credit_ok),
       .o_row_issue      (row_issue),
       .o_col_issue      (col_issue)
@@ -394,8 +398,7 @@ module qz_subch
 
   // PHY interface with ECC
   qz_phy_if #(
-      .NUM_RANKS(NUM_RANKS),
-      .HARD_BITS(HARD_BITS)
+      .NUM_RANKS(NUM_RANKS)
   ) u_phy_if (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -411,7 +414,6 @@ module qz_subch
       .i_wr_data          (wr_data),
       .i_rec_wr_data_valid(rec_wr_data_valid),
       .i_rec_wr_data      (rec_wr_data),
-      .i_hard_bits        (hard_bits),
       .o_rd_credit_ok     (rd_credit_ok),
       .o_dec_valid        (dec_valid),
       .o_dec_line         (dec_line),
@@ -470,8 +472,7 @@ module qz_subch
 
   // Recovery engine
   qz_recovery #(
-      .NUM_RANKS(NUM_RANKS),
-      .HARD_BITS(HARD_BITS)
+      .NUM_RANKS(NUM_RANKS)
   ) u_recovery (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -501,7 +502,6 @@ module qz_subch
       .i_dec_valid        (dec_valid),
       .i_dec_line         (dec_line),
       .i_raw_line         (raw_line),
-      .o_hard_bits        (hard_bits),
       .o_blk              (blk),
       .o_iso_done         (iso_done),
       .o_iso_busy         (iso_busy),
@@ -535,26 +535,22 @@ module qz_subch
       .o_sweep          (rh_sweep)
   );
 
-  // Records of the recovery engine, the scrubber and the tracker
+  // Records of the recovery engine, the write queue and the tracker
   qz_log_merge u_log_merge (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_rec_valid  (rec_log_valid),
-      .i_rec        (rec_log),
-      .i_scrub_valid(scrub_log_valid),
-      .i_scrub      (scrub_log),
-      .i_rh_valid   (rh_log_valid),
-      .i_rh         (rh_log),
-      .o_valid      (o_log_valid[1]),
-      .o_rec        (o_log_rec[1]),
-      .o_lost       (o_log_lost)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_rec_valid(rec_log_valid),
+      .i_rec      (rec_log),
+      .i_wq_valid (wq_log_valid),
+      .i_wq       (wq_log),
+      .i_rh_valid (rh_log_valid),
+      .i_rh       (rh_log),
+      .o_valid    (o_log_valid[1]),
+      .o_rec      (o_log_rec[1]),
+      .o_lost     (o_log_lost)
   );
 
   assign o_isolating = iso_busy;
-
-  // The scrubber has no records of its own
-  assign scrub_log_valid = 1'b0;
-  assign scrub_log = '0;
 
   // Events for the counter registers
   always_comb begin
@@ -584,7 +580,9 @@ module qz_subch
 
   // Host reads leave for DRAM only outside a drain
   a_drain_holds_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain && $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && i_drain && $past(
       i_drain
   ) && col_issue.valid && col_issue.cmd == COL_RD |-> col_issue.src != SRC_HOST)
   else $error("host read sent to DRAM during an ADR drain");

@@ -57,6 +57,10 @@ module qz_wq
     output logic     o_wr_data_valid,
     output wr_data_t o_wr_data,
 
+    // Stored-poison records
+    output logic     o_log_valid,
+    output log_rec_t o_log_rec,
+
     // Decoded lines
     input logic      i_dec_valid,
     // Error location fields are for the error log
@@ -217,6 +221,8 @@ module qz_wq
   // WR read-out
   logic                         rdout_valid_r;
   slot_t                        rdout_slot_r;
+  logic                         log_valid_r;
+  log_rec_t                     log_rec_r;
 
   // Retirement
   logic       [      DEPTH-1:0] freeable;
@@ -307,8 +313,7 @@ module qz_wq
   assign dec_rmw = i_dec_valid && i_dec_line.src == SRC_RMW;
   assign dec_slot = i_dec_line.idx;
   assign dec_uncorr = i_dec_line.verdict == VERDICT_UNCORR;
-  assign dec_provisional = i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure
-      && !i_dec_line.known_bit;
+  assign dec_provisional = i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure;
   assign dec_retry = dec_rmw && !full_r[dec_slot] && dec_uncorr && !rmw_retry_r[dec_slot];
   assign dec_wait = dec_rmw && !full_r[dec_slot] && !verified_r[dec_slot]
       && (dec_provisional || (dec_uncorr && rmw_retry_r[dec_slot]));
@@ -444,6 +449,30 @@ module qz_wq
       rdout_slot_r <= wr_cand_idx;
     end
   end
+
+  // Log a write of the poison signature beside its data
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      log_valid_r <= 1'b0;
+    end else begin
+      log_valid_r <= rdout_valid_r && poison_r[rdout_slot_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rdout_valid_r) begin
+      log_rec_r      <= '0;
+      log_rec_r.kind <= LOG_POISON_SET;
+      log_rec_r.rank <= addr_r[rdout_slot_r].rank;
+      log_rec_r.row  <= addr_r[rdout_slot_r].row;
+      log_rec_r.bg   <= addr_r[rdout_slot_r].bg;
+      log_rec_r.bank <= addr_r[rdout_slot_r].bank;
+      log_rec_r.col  <= addr_r[rdout_slot_r].col;
+    end
+  end
+
+  assign o_log_valid = log_valid_r;
+  assign o_log_rec   = log_rec_r;
 
   // Free one slot a cycle once its data has left and nothing still needs it
   assign freeable    = valid_r & issued_r & ~rmw_out_r & ~fwd_pend & ~lookup_inc;
@@ -753,10 +782,29 @@ module qz_wq
   else $error("WR data not two cycles after the take");
 
   a_wr_data_cause :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_data_valid |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && o_wr_data_valid |-> $past(
       i_wr_col_take, 2
   ))
   else $error("WR data without a take");
+
+  a_poison_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_log_valid == (o_wr_data_valid && o_wr_data.poison))
+  else $error("stored-poison record and poisoned WR data disagree");
+
+  a_poison_record_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && o_log_valid |-> $past(
+      o_wr_col_cand.addr, 2
+  ) == {o_log_rec.rank, o_log_rec.row, o_log_rec.bg, o_log_rec.bank, o_log_rec.col})
+  else $error("stored-poison record names another line");
 
   // Entry invariants
   a_one_open_entry :
@@ -867,12 +915,14 @@ module qz_wq
   a_no_fill_provisional :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       fill_push && i_dec_line.verdict == VERDICT_CORRECTED && !full_r[dec_slot]
-          && !i_dec_line.erasure && !i_dec_line.known_bit |-> own_end_r[dec_slot])
+          && !i_dec_line.erasure |-> own_end_r[dec_slot])
   else $error("correction filled an entry without an isolation of its line in its wait");
 
 
   a_blk_no_col :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
       i_blk.valid
   ) && i_blk.valid && $stable(
       i_blk.addr

@@ -14,7 +14,8 @@ module fv_qz_adr #(
     input logic [NUM_SUBCH-1:0] i_phy_idle,
     input logic [NUM_SUBCH-1:0] i_rec_idle,
     input logic [NUM_SUBCH-1:0] i_rh_idle,
-    input logic [NUM_SUBCH-1:0] i_sr_done
+    input logic [NUM_SUBCH-1:0] i_sr_done,
+    input logic [NUM_SUBCH-1:0] i_awake
 );
 
   logic o_enable;
@@ -46,6 +47,7 @@ module fv_qz_adr #(
       .i_rec_idle,
       .i_rh_idle,
       .i_sr_done,
+      .i_awake,
       .i_drain      (o_drain),
       .i_drain_idle (o_drain_idle),
       .i_adr_done   (o_adr_done)

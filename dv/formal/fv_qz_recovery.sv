@@ -3,8 +3,7 @@
 module fv_qz_recovery
   import qz_pkg::*;
 #(
-    parameter int NUM_RANKS = 1,
-    parameter int HARD_BITS = 2
+    parameter int NUM_RANKS = 1
 ) (
     input logic                           i_clk,
     input logic                           i_rst_n,
@@ -33,7 +32,6 @@ module fv_qz_recovery
   line_bcast_t o_rec_hold;
   logic o_wr_data_valid;
   rec_wr_data_t o_wr_data;
-  hard_bit_t [HARD_BITS-1:0] o_hard_bits;
   line_bcast_t o_blk;
   line_bcast_t o_iso_done;
   logic o_iso_busy;
@@ -51,8 +49,7 @@ module fv_qz_recovery
   logic first_r;
 
   qz_recovery #(
-      .NUM_RANKS(NUM_RANKS),
-      .HARD_BITS(HARD_BITS)
+      .NUM_RANKS(NUM_RANKS)
   ) u_dut (
       .*
   );

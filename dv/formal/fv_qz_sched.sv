@@ -52,6 +52,7 @@ module fv_qz_sched
     input aux_col_t                       i_scrub_col,
     input logic                           i_drain,
     input logic                           i_drain_idle,
+    input logic                           i_adr_hold,
     input logic        [   PD_IDLE_W-1:0] i_pd_idle,
     input logic        [   NUM_RANKS-1:0] i_phy_rank_idle,
     input logic        [   NUM_RANKS-1:0] i_rq_rank_pending,
@@ -84,6 +85,7 @@ module fv_qz_sched
   logic o_scrub_col_take;
   power_state_t o_power_state;
   logic o_sr_done;
+  logic o_awake;
   row_issue_t o_row_issue;
   col_issue_t o_col_issue;
 
@@ -176,6 +178,7 @@ module fv_qz_sched
       .i_scrub_col      ('0),
       .i_drain          (1'b0),
       .i_drain_idle     (1'b0),
+      .i_adr_hold       (1'b0),
       .i_pd_idle        (PD_IDLE_W'(6)),
       .i_rd_credit_ok   (1'b1)
   );
@@ -237,6 +240,7 @@ module fv_qz_sched
     assume (in_reach(i_rh_row.addr) && in_reach(i_rec_row.addr) && in_reach(i_rec_col.addr));
     assume (in_reach(i_scrub_row.addr) && in_reach(i_scrub_col.addr));
     assume (!i_drain_idle || i_drain);
+    assume (!i_drain || i_adr_hold);
   end
 
 `ifdef PROGRESS

@@ -38,6 +38,8 @@ module fv_qz_wq
   row_cand_t o_wq_row_cand;
   logic o_wr_data_valid;
   wr_data_t o_wr_data;
+  logic o_log_valid;
+  log_rec_t o_log_rec;
   logic [QUEUE_CNT_W-1:0] o_count;
   logic o_aged;
   logic [NUM_BANK_IDX-1:0] o_hit_any;

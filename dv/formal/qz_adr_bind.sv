@@ -14,6 +14,7 @@ bind qz_adr qz_adr_check #(
     .i_rec_idle   (i_rec_idle),
     .i_rh_idle    (i_rh_idle),
     .i_sr_done    (i_sr_done),
+    .i_awake      (i_awake),
     .i_drain      (o_drain),
     .i_drain_idle (o_drain_idle),
     .i_adr_done   (o_adr_done)

@@ -15,6 +15,7 @@ module qz_adr_check #(
     input logic [NUM_SUBCH-1:0] i_rec_idle,
     input logic [NUM_SUBCH-1:0] i_rh_idle,
     input logic [NUM_SUBCH-1:0] i_sr_done,
+    input logic [NUM_SUBCH-1:0] i_awake,
     input logic                 i_drain,
     input logic [NUM_SUBCH-1:0] i_drain_idle,
     input logic                 i_adr_done
@@ -26,6 +27,8 @@ module qz_adr_check #(
   logic [NUM_SUBCH-1:0][COUNT_W-1:0] quiet_r;
   logic [COUNT_W-1:0] asleep_r;
   logic req_r;
+  logic drain_r;
+  logic sr_done_r;
   logic checking_r;
 
   // Idle inputs of each subchannel
@@ -42,6 +45,8 @@ module qz_adr_check #(
       quiet_r <= '0;
       asleep_r <= '0;
       req_r <= 1'b0;
+      drain_r <= 1'b0;
+      sr_done_r <= 1'b0;
       checking_r <= 1'b0;
     end else begin
       for (int s = 0; s < NUM_SUBCH; s++) begin
@@ -51,6 +56,8 @@ module qz_adr_check #(
       if (!(i_adr_req && (&i_sr_done) && (&i_drain_idle))) asleep_r <= '0;
       else if (int'(asleep_r) != DONE_WAIT + 1) asleep_r <= asleep_r + 1'b1;
       req_r <= i_adr_req;
+      drain_r <= i_drain;
+      sr_done_r <= &i_sr_done;
       checking_r <= 1'b1;
     end
   end
@@ -59,7 +66,10 @@ module qz_adr_check #(
   always_ff @(posedge i_clk) begin
     if (i_rst_n && checking_r) begin
       assert (!i_adr_req || i_stop_accept);
+      assert (!i_drain || i_stop_accept);
+      assert ((&i_awake) || i_stop_accept);
       assert (!i_adr_done || req_r);
+      assert (!(i_adr_done && drain_r) || sr_done_r);
       for (int s = 0; s < NUM_SUBCH; s++) begin
         assert (!i_drain_idle[s] || int'(quiet_r[s]) >= DRAIN_SETTLE);
         assert (!(i_drain && idle[s] && int'(quiet_r[s]) >= DRAIN_SETTLE) || i_drain_idle[s]);
@@ -71,6 +81,19 @@ module qz_adr_check #(
   a_adr_stops_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_adr_req |-> i_stop_accept)
   else $error("write acceptance open while the ADR request is high");
+
+  a_drain_stops_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain |-> i_stop_accept)
+  else $error("write acceptance open during the drain");
+
+  a_asleep_stops_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&i_awake) |-> i_stop_accept)
+  else $error("write acceptance open with a rank in self-refresh or within T_XS");
+
+  a_done_after_sleep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      checking_r && i_adr_done && drain_r |-> sr_done_r)
+  else $error("ADR done after a drain without every rank settled in self-refresh");
 
   a_adr_done_needs_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) checking_r && i_adr_done |-> req_r)

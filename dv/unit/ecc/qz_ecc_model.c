@@ -171,6 +171,11 @@ void ecc_model_decode(const svBitVecVal *beats, int mark_valid, int mark_device,
   } else {
     *verdict = VERDICT_CLEAN;
   }
+
+  /* An uncorrectable line names no device */
+  if (*verdict == VERDICT_UNCORR) {
+    *err_device = 0;
+  }
 }
 
 #ifdef __cplusplus

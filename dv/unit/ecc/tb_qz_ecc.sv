@@ -9,7 +9,6 @@ module tb_qz_ecc;
   localparam int MAX_REPORTS = 20;
   localparam int RANDOM_LINES = 3000;
   localparam int DRAIN_CYCLES = 8;
-  localparam int HARD_BITS = 16;
 
   typedef logic [LINE_BEAT_BITS-1:0] raw_line_t;
 
@@ -38,9 +37,6 @@ module tb_qz_ecc;
   src_e                                                   dec_in_src;
   logic        [       WQ_IDX_W-1:0]                      dec_in_idx;
   logic        [         RANK_W-1:0]                      dec_in_rank;
-  logic        [      HARD_BITS-1:0]                      dec_in_known_valid;
-  logic        [      HARD_BITS-1:0][     BEAT_IDX_W-1:0] dec_in_known_beat;
-  logic        [      HARD_BITS-1:0][     SYNDROME_W-1:0] dec_in_known_syndrome;
   dev_mark_t                                              dec_in_mark;
   logic                                                   dec_out_valid;
   dec_line_t                                              dec_out_line;
@@ -59,7 +55,6 @@ module tb_qz_ecc;
   int                                                     reports;
   int unsigned                                            rng_state;
   int                                                     line_count;
-  int                                                     known_count;
 
   dec_line_t                                              expected_q            [$];
   string                                                  label_q               [$];
@@ -77,9 +72,6 @@ module tb_qz_ecc;
       .i_idx(dec_in_idx),
       .i_rank(dec_in_rank),
       .i_mark(dec_in_mark),
-      .i_known_valid(dec_in_known_valid),
-      .i_known_beat(dec_in_known_beat),
-      .i_known_syndrome(dec_in_known_syndrome),
       .o_valid(dec_out_valid),
       .o_line(dec_out_line)
   );
@@ -134,7 +126,7 @@ module tb_qz_ecc;
 
   // Send one line through the decoder and queue the model's answer
   task automatic send_line(raw_line_t beats, int device, string label, int expect_verdict = -1,
-                           int gap = 0);
+                           int gap = 0, int expect_device = -1);
     dec_line_t expected;
     bit [LINE_BITS-1:0] model_data;
     int verdict;
@@ -142,9 +134,6 @@ module tb_qz_ecc;
     int err_syndrome;
     int err_device;
     dev_mark_t mark;
-    logic [HARD_BITS-1:0] known_valid;
-    logic [HARD_BITS-1:0][BEAT_IDX_W-1:0] known_beat;
-    logic [HARD_BITS-1:0][SYNDROME_W-1:0] known_syndrome;
 
     mark = make_mark(device);
     ecc_model_decode(beats, int'(mark.valid), int'(mark.device), model_data, verdict, err_beat,
@@ -156,6 +145,10 @@ module tb_qz_ecc;
     if (expect_verdict >= 0) begin
       record(verdict == expect_verdict, $sformatf(
              "%s: model verdict %0d, spec expects %0d", label, verdict, expect_verdict));
+    end
+    if (expect_device >= 0) begin
+      record(err_device == expect_device, $sformatf(
+             "%s: model device %0d, spec expects %0d", label, err_device, expect_device));
     end
 
     expected              = '0;
@@ -169,28 +162,6 @@ module tb_qz_ecc;
     expected.err_device   = DEVICE_W'(err_device);
     expected.data         = model_data;
 
-    // Offer known faults, one of them at times the very correction of this line
-    known_valid           = HARD_BITS'({next_random(), next_random()});
-    known_beat            = '0;
-    known_syndrome        = '0;
-    for (int e = 0; e < HARD_BITS; e++) begin
-      known_beat[e]     = BEAT_IDX_W'(next_random());
-      known_syndrome[e] = SYNDROME_W'(next_random());
-    end
-    if (next_random() % 2 == 0) begin
-      int e;
-      e                 = int'(next_random() % HARD_BITS);
-      known_beat[e]     = expected.err_beat;
-      known_syndrome[e] = expected.err_syndrome;
-    end
-    for (int e = 0; e < HARD_BITS; e++) begin
-      if (known_valid[e] && known_beat[e] == expected.err_beat &&
-          known_syndrome[e] == expected.err_syndrome && expected.verdict == VERDICT_CORRECTED &&
-          !mark.valid) begin
-        expected.known_bit = 1'b1;
-      end
-    end
-    known_count += int'(expected.known_bit);
     expected_q.push_back(expected);
     label_q.push_back(label);
     line_count++;
@@ -203,9 +174,6 @@ module tb_qz_ecc;
     dec_in_idx            <= expected.idx;
     dec_in_rank           <= expected.rank;
     dec_in_mark           <= mark;
-    dec_in_known_valid    <= known_valid;
-    dec_in_known_beat     <= known_beat;
-    dec_in_known_syndrome <= known_syndrome;
     @(posedge clk);
 
     // Second half: the decoder must ignore these fields
@@ -215,7 +183,6 @@ module tb_qz_ecc;
     dec_in_idx <= WQ_IDX_W'(next_random());
     dec_in_rank <= RANK_W'(next_random());
     dec_in_mark <= make_mark(int'(next_random() % 6) - 1);
-    dec_in_known_valid <= ~known_valid;
     @(posedge clk);
 
     // Leave valid high for a line that follows at once, to avoid two writes of it in one step
@@ -331,6 +298,8 @@ module tb_qz_ecc;
         if (expected.verdict == VERDICT_UNCORR) begin
           record(dec_out_line.verdict != VERDICT_CLEAN, $sformatf(
                  "%s: uncorrectable line reported clean", label));
+          record(dec_out_line.verdict != VERDICT_UNCORR || dec_out_line.err_device == '0, $sformatf(
+                 "%s: uncorrectable line names device %0d", label, dec_out_line.err_device));
         end
       end
     end
@@ -408,6 +377,14 @@ module tb_qz_ecc;
               "double bit in beat 3 and single bit in beat 12", int'(VERDICT_UNCORR));
     send_line(encode_line(random_line()) ^ beat_error(9, 40'h3), -1, "double bit in beat 9",
               int'(VERDICT_UNCORR));
+
+    // Give device 0 for uncorrectable lines, also where the first beat has one flipped bit
+    line = encode_line(random_line()) ^ beat_error(3, 40'h1 << 37) ^ beat_error(10, 40'h1 << 37);
+    send_line(line, -1, "check bit 5 in beats 3 and 10", int'(VERDICT_UNCORR), 0, 0);
+    send_line(encode_line(random_line()) ^ beat_error(3, 40'h1 << 37), -1, "check bit 5 in beat 3",
+              int'(VERDICT_CORRECTED), 0, 4);
+    send_line(encode_line(random_line()) ^ beat_error(4, 40'h1 << 29) ^ beat_error(11, 40'h3), -1,
+              "single bit in beat 4 and double bit in beat 11", int'(VERDICT_UNCORR), 0, 0);
 
     // A dead device under its mark corrects every beat
     for (int d = 0; d < NUM_DEVICES; d++) begin
@@ -559,7 +536,6 @@ module tb_qz_ecc;
     failed                = 0;
     reports               = 0;
     line_count            = 0;
-    known_count           = 0;
     rng_state             = SEED;
     rst_n                 = 1'b0;
     dec_in_valid          = 1'b0;
@@ -569,9 +545,6 @@ module tb_qz_ecc;
     dec_in_idx            = '0;
     dec_in_rank           = '0;
     dec_in_mark           = '0;
-    dec_in_known_valid    = '0;
-    dec_in_known_beat     = '0;
-    dec_in_known_syndrome = '0;
     enc_in_valid          = 1'b0;
     enc_in_second         = 1'b0;
     enc_in_poison         = 1'b0;
@@ -599,9 +572,7 @@ module tb_qz_ecc;
     run_reset();
 
     record(enc_expected_q.size() == 0, "encoder lost beats");
-    $display("%0d lines decoded, %0d of them corrections at a known hard bit", line_count,
-             known_count);
-    record(known_count != 0, "no correction at a known hard bit");
+    $display("%0d lines decoded", line_count);
     if (failed != 0) begin
       $display("%0d passed, %0d failed", passed, failed);
       $fatal(1, "ECC unit test failed");

@@ -10,7 +10,6 @@ module tb_qz_phy_if;
   localparam int unsigned SEED = 32'h0bad_f00d;
   localparam int NUM_RANKS = 2;
   localparam int RD_DEPTH = 32;
-  localparam int HARD_BITS = 16;
   localparam int LINE_BEAT_BITS = BEATS_PER_LINE * BEAT_BITS;
   localparam int MAX_REPORTS = 20;
   localparam int TRAFFIC_CYCLES = 3000;
@@ -79,7 +78,6 @@ module tb_qz_phy_if;
   logic                          rec_wr_data_valid;
   rec_wr_data_t                  rec_wr_data;
   line_raw_t                     raw_line;
-  hard_bit_t    [ HARD_BITS-1:0] hard_bits;
   logic                          rd_credit_ok;
   logic                          dec_valid;
   dec_line_t                     dec_line;
@@ -135,16 +133,12 @@ module tb_qz_phy_if;
   int                            mark_changes;
   bit                            mark_toggle;
   bit                            rd_first_real;
-  bit                            known_mode;
-  int                            known_seen;
   int                            rec_outstanding;
-  int                            known_position    [               HARD_BITS];
   dev_mark_t    [ NUM_RANKS-1:0] mark_first_q      [                       $];
 
   qz_phy_if #(
       .NUM_RANKS(NUM_RANKS),
-      .RD_DEPTH (RD_DEPTH),
-      .HARD_BITS(HARD_BITS)
+      .RD_DEPTH(RD_DEPTH)
   ) u_dut (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
@@ -159,7 +153,6 @@ module tb_qz_phy_if;
       .i_wr_data          (wr_data),
       .i_rec_wr_data_valid(rec_wr_data_valid),
       .i_rec_wr_data      (rec_wr_data),
-      .i_hard_bits        (hard_bits),
       .o_rd_credit_ok     (rd_credit_ok),
       .o_dec_valid        (dec_valid),
       .o_dec_line         (dec_line),
@@ -205,24 +198,6 @@ module tb_qz_phy_if;
   // Position of a random bit of one beat
   function automatic int random_bit(int beat);
     return beat * BEAT_BITS + int'(next_random() % BEAT_BITS);
-  endfunction
-
-  function automatic dram_addr_t line_addr(rd_issue_t sent);
-    dram_addr_t addr;
-    addr.rank = sent.rank;
-    addr.row  = sent.row;
-    addr.bg   = sent.bg;
-    addr.bank = sent.bank;
-    addr.col  = sent.col;
-    return addr;
-  endfunction
-
-  // Syndrome of one flipped bit of a beat
-  function automatic logic [SYNDROME_W-1:0] bit_syndrome(int position);
-    if (position >= BEAT_DATA_BITS) begin
-      return SYNDROME_W'(1) << (position - BEAT_DATA_BITS);
-    end
-    return SYNDROME_W'(ecc_model_check_bits(1 << position));
   endfunction
 
   // Raw beats of a recovery write: a pattern, a codeword line or any bits
@@ -382,16 +357,6 @@ module tb_qz_phy_if;
     line.err_syndrome = SYNDROME_W'(err_syndrome);
     line.err_device   = DEVICE_W'(err_device);
     line.data         = data;
-    if (line.verdict == VERDICT_CORRECTED && !mark.valid) begin
-      for (int e = 0; e < HARD_BITS; e++) begin
-        if (hard_bits[e].valid && hard_bits[e].addr == line_addr(
-                sent
-            ) && hard_bits[e].beat == line.err_beat &&
-                hard_bits[e].syndrome == line.err_syndrome) begin
-          line.known_bit = 1'b1;
-        end
-      end
-    end
     return line;
   endfunction
 
@@ -435,41 +400,36 @@ module tb_qz_phy_if;
           record(dec_line.src == sent.src && dec_line.idx == sent.idx && dec_line.rank == sent.rank,
                  "decoded line routing");
           record(dec_line == expected, $sformatf(
-                 "decoded line, verdict %s erasure %0b known %0b, model %s erasure %0b known %0b",
+                 "decoded line, verdict %s erasure %0b, model %s erasure %0b",
                  dec_line.verdict.name(),
                  dec_line.erasure,
-                 dec_line.known_bit,
                  expected.verdict.name(),
-                 expected.erasure,
-                 expected.known_bit
+                 expected.erasure
                  ));
           if (marks[sent.rank] != dev_mark[sent.rank]) begin
             mark_changes++;
-          end
-          if (expected.known_bit) begin
-            known_seen++;
           end
           if (sent.src == SRC_RECOVERY) begin
             record(raw_line == sent.beats, "raw line of a recovery read");
             rec_outstanding--;
           end
-          if (dec_line.verdict != VERDICT_CLEAN && !sent.raw) begin
-            log_rec_t expected;
-            expected          = '0;
-            expected.rank     = sent.rank;
-            expected.device   = dec_line.err_device;
-            expected.beat     = dec_line.err_beat;
-            expected.syndrome = dec_line.err_syndrome;
-            expected.row      = sent.row;
-            expected.bg       = sent.bg;
-            expected.bank     = sent.bank;
-            expected.col      = sent.col;
-            case (dec_line.verdict)
-              VERDICT_CORRECTED: expected.kind = LOG_CORRECTED;
-              VERDICT_UNCORR:    expected.kind = LOG_UNCORR;
-              default:           expected.kind = LOG_POISON_READ;
+          if (expected.verdict != VERDICT_CLEAN && !sent.raw) begin
+            log_rec_t rec_expected;
+            rec_expected          = '0;
+            rec_expected.rank     = sent.rank;
+            rec_expected.device   = expected.err_device;
+            rec_expected.beat     = expected.err_beat;
+            rec_expected.syndrome = expected.err_syndrome;
+            rec_expected.row      = sent.row;
+            rec_expected.bg       = sent.bg;
+            rec_expected.bank     = sent.bank;
+            rec_expected.col      = sent.col;
+            case (expected.verdict)
+              VERDICT_CORRECTED: rec_expected.kind = LOG_CORRECTED;
+              VERDICT_UNCORR:    rec_expected.kind = LOG_UNCORR;
+              default:           rec_expected.kind = LOG_POISON_READ;
             endcase
-            log_expect_q.push_back(expected);
+            log_expect_q.push_back(rec_expected);
           end
         end
       end
@@ -483,6 +443,8 @@ module tb_qz_phy_if;
           expected = log_expect_q.pop_front();
           record(log_rec === expected, $sformatf("error record %p, expected %p", log_rec, expected
                  ));
+          record(log_rec.kind != LOG_UNCORR || log_rec.device == '0, $sformatf(
+                 "uncorrectable record names device %0d", log_rec.device));
         end
       end
     end
@@ -510,10 +472,8 @@ module tb_qz_phy_if;
     for (int n = 0; n < cycles; n++) begin
       row_issue_t row;
       col_issue_t col;
-      int entry;
-      row   = '{cmd: ROW_NOP, default: '0};
-      col   = '0;
-      entry = -1;
+      row = '{cmd: ROW_NOP, default: '0};
+      col = '0;
       if (col_gap == 0 && (next_random() % 4) != 0) begin
         col.valid = 1'b1;
         col.cmd   = (int'(next_random() % 100) < rd_percent) ? COL_RD : COL_WR;
@@ -525,13 +485,6 @@ module tb_qz_phy_if;
         col.src   = src_e'(next_random() % 4);
         col.idx   = WQ_IDX_W'(next_random());
         col.raw   = col.src == SRC_RECOVERY && next_random() % 2 == 0;
-        if (known_mode && next_random() % 5 != 0) begin
-          entry    = int'(next_random() % HARD_BITS);
-          col.rank = hard_bits[entry].addr.rank;
-          col.bg   = hard_bits[entry].addr.bg;
-          col.bank = hard_bits[entry].addr.bank;
-          col.col  = hard_bits[entry].addr.col;
-        end
         if (col.cmd == COL_RD && !rd_credit_ok) begin
           col.valid = 1'b0;
         end
@@ -556,9 +509,6 @@ module tb_qz_phy_if;
         row.row  = ROW_W'(next_random());
         if (col.valid && row.rank == col.rank && row.bg == col.bg && row.bank == col.bank) begin
           row.bank = row.bank + 1'b1;
-        end
-        if (known_mode && row.cmd == ROW_ACT) begin
-          row.cmd = ROW_NOP;
         end
       end
 
@@ -596,10 +546,6 @@ module tb_qz_phy_if;
           sent.raw   = col.raw;
           sent.beats = read_line(col.rank);
           rec_outstanding += int'(col.src == SRC_RECOVERY);
-          if (entry >= 0 && next_random() % 2 == 0) begin
-            sent.beats = encode_line(random_line());
-            sent.beats[int'(hard_bits[entry].beat)*BEAT_BITS+known_position[entry]] ^= 1'b1;
-          end
           rd_sent_q.push_back(sent);
         end
       end else begin
@@ -667,33 +613,6 @@ module tb_qz_phy_if;
     record(log_expect_q.size() == 0, "stray data not reported");
   endtask
 
-  // Corrections that match the known hard single-bit faults, and some that do not
-  task automatic run_known();
-    $display("known hard single-bit faults");
-    for (int e = 0; e < HARD_BITS; e++) begin
-      int bank;
-      bank = int'(next_random() % (NUM_RANKS * BANKS_PER_RANK));
-      if (e % 4 == 3) begin
-        hard_bits[e].addr = hard_bits[e-1].addr;
-      end else begin
-        {hard_bits[e].addr.rank, hard_bits[e].addr.bg, hard_bits[e].addr.bank} = BANK_IDX_W'(bank);
-        hard_bits[e].addr.row = open_row[bank];
-        hard_bits[e].addr.col = COL_W'(next_random());
-      end
-      known_position[e]     = int'(next_random() % BEAT_BITS);
-      hard_bits[e].valid    = e != 5;
-      hard_bits[e].beat     = BEAT_IDX_W'(next_random());
-      hard_bits[e].syndrome = bit_syndrome(known_position[e]);
-    end
-    known_seen = 0;
-    known_mode = 1'b1;
-    run_traffic(TRAFFIC_CYCLES, 80);
-    known_mode = 1'b0;
-    hard_bits  = '0;
-    $display("%0d corrections matched a known fault", known_seen);
-    record(known_seen != 0, "no correction matched a known fault");
-  endtask
-
   // Mark and unmark a device while reads are in flight
   task automatic run_mark_in_flight();
     $display("device 3 of rank 1 marked and unmarked with reads in flight");
@@ -734,10 +653,7 @@ module tb_qz_phy_if;
     mark_changes    = 0;
     mark_toggle     = 1'b0;
     rd_first_real   = 1'b0;
-    known_mode      = 1'b0;
-    known_seen      = 0;
     rec_outstanding = 0;
-    hard_bits       = '0;
     rst_n           = 1'b0;
     timing          = '0;
     timing.wl       = 8'd5;
@@ -786,7 +702,6 @@ module tb_qz_phy_if;
     dev_mark[1] = '0;
 
     run_mark_in_flight();
-    run_known();
     run_credit();
     run_reset();
     run_stray();

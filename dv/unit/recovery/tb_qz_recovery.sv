@@ -9,7 +9,6 @@ module tb_qz_recovery;
 
   localparam int unsigned SEED = 32'h5eed_1501;
   localparam int NUM_RANKS = 2;
-  localparam int HARD_BITS = 16;
   localparam int QUEUE_DEPTH = 4;
   localparam int NUM_PORTS = 3;
   localparam int LINE_BEAT_BITS = BEATS_PER_LINE * BEAT_BITS;
@@ -37,6 +36,11 @@ module tb_qz_recovery;
     dead_mode_e dead_mode[2];
     int         stuck_bit;
     bit         stuck_value;
+    int         second_bit;
+    bit         second_value;
+    int         lane_device;
+    int         lane_mask;
+    int         invert_bit;
   } fault_t;
 
   // Steps of the running isolation as seen from outside
@@ -105,7 +109,6 @@ module tb_qz_recovery;
   logic                             dec_valid;
   dec_line_t                        dec_line;
   line_raw_t                        raw_line;
-  hard_bit_t     [   HARD_BITS-1:0] hard_bits;
   line_bcast_t                      blk;
   line_bcast_t                      iso_done;
   logic                             iso_busy;
@@ -163,9 +166,7 @@ module tb_qz_recovery;
   int                               hard_seen;
   int                               scrub_seen;
   log_rec_t                         exp_log_q        [         $];
-  hard_bit_t                        hard_model_q     [         $];
   bit                               blk_prev;
-  bit                               hard_check_due;
   bit                               auto_unmark;
   bit                               stale_mark;
 
@@ -175,14 +176,15 @@ module tb_qz_recovery;
 
   // Coverage of the results
   int                               result_count     [         8];
+  int                               hard_cases       [         2] [2];
+  int                               alias_seen       [         2];
   int                               merges;
   int                               drops;
   int                               refusals         [         2];
   int                               isolations;
 
   qz_recovery #(
-      .NUM_RANKS(NUM_RANKS),
-      .HARD_BITS(HARD_BITS)
+      .NUM_RANKS(NUM_RANKS)
   ) u_dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
@@ -212,7 +214,6 @@ module tb_qz_recovery;
       .i_dec_valid      (dec_valid),
       .i_dec_line       (dec_line),
       .i_raw_line       (raw_line),
-      .o_hard_bits      (hard_bits),
       .o_blk            (blk),
       .o_iso_done       (iso_done),
       .o_iso_busy       (iso_busy),
@@ -260,8 +261,13 @@ module tb_qz_recovery;
     fault_t fault;
     fault.dead_device = '{-1, -1};
     fault.dead_mode   = '{DEAD_ZERO, DEAD_ZERO};
-    fault.stuck_bit   = -1;
-    fault.stuck_value = 1'b0;
+    fault.stuck_bit    = -1;
+    fault.stuck_value  = 1'b0;
+    fault.second_bit   = -1;
+    fault.second_value = 1'b0;
+    fault.lane_device  = -1;
+    fault.lane_mask    = 0;
+    fault.invert_bit   = -1;
     return fault;
   endfunction
 
@@ -289,6 +295,21 @@ module tb_qz_recovery;
     end
     if (fault.stuck_bit >= 0) begin
       beats[fault.stuck_bit] = fault.stuck_value;
+    end
+    if (fault.second_bit >= 0) begin
+      beats[fault.second_bit] = fault.second_value;
+    end
+    if (fault.invert_bit >= 0) begin
+      beats[fault.invert_bit] = !beats[fault.invert_bit];
+    end
+    if (fault.lane_device >= 0) begin
+      for (int k = 0; k < BEATS_PER_LINE; k++) begin
+        for (int l = 0; l < DEVICE_BITS; l++) begin
+          if (fault.lane_mask[l]) begin
+            beats[k*BEAT_BITS+fault.lane_device*DEVICE_BITS+l] = 1'b0;
+          end
+        end
+      end
     end
     return beats;
   endfunction
@@ -327,32 +348,62 @@ module tb_qz_recovery;
     return rec;
   endfunction
 
+  // Syndrome of one bit of a beat, from the model's check bits
+  function automatic logic [SYNDROME_W-1:0] bit_syndrome(int position);
+    if (position >= BEAT_DATA_BITS) begin
+      return SYNDROME_W'(1) << (position - BEAT_DATA_BITS);
+    end
+    return SYNDROME_W'(ecc_model_check_bits(1 << position));
+  endfunction
+
+  // Error byte of a device whose syndrome equals the given one
+  function automatic int device_error(int device, logic [SYNDROME_W-1:0] syndrome);
+    for (int e = 1; e < (1 << DEVICE_BITS); e++) begin
+      logic [SYNDROME_W-1:0] sum;
+      sum = '0;
+      for (int l = 0; l < DEVICE_BITS; l++) begin
+        if (e[l]) begin
+          sum ^= bit_syndrome(device * DEVICE_BITS + l);
+        end
+      end
+      if (sum == syndrome) begin
+        return e;
+      end
+    end
+    return 0;
+  endfunction
+
   // Classify the pattern test as the specification's table says
   task automatic classify(raw_line_t one_back);
     raw_line_t fail;
     raw_line_t corrected;
-    logic [NUM_DEVICES-1:0] dev_fail;
+    int dev_bits[NUM_DEVICES];
     int fail_count;
     int fail_device;
+    int fail_bit;
     int corrected_bit;
     bit single;
     bit uncorr;
     bit poison;
     log_rec_t rec;
 
+    // A bit fails when it differs from the pattern in either read-back
     fail = (zero_back ^ pattern_line(1'b0)) | (one_back ^ pattern_line(1'b1));
-    dev_fail = '0;
-    for (int k = 0; k < BEATS_PER_LINE; k++) begin
-      for (int d = 0; d < NUM_DEVICES; d++) begin
-        if (fail[k*BEAT_BITS+d*DEVICE_BITS+:DEVICE_BITS] != '0) begin
-          dev_fail[d] = 1'b1;
+    fail_count  = 0;
+    fail_device = 0;
+    fail_bit    = -1;
+    for (int d = 0; d < NUM_DEVICES; d++) begin
+      dev_bits[d] = 0;
+      for (int k = 0; k < BEATS_PER_LINE; k++) begin
+        for (int l = 0; l < DEVICE_BITS; l++) begin
+          if (fail[k*BEAT_BITS+d*DEVICE_BITS+l]) begin
+            dev_bits[d]++;
+            fail_bit = k * BEAT_BITS + d * DEVICE_BITS + l;
+          end
         end
       end
-    end
-    fail_count  = $countones(dev_fail);
-    fail_device = 0;
-    for (int d = 0; d < NUM_DEVICES; d++) begin
-      if (dev_fail[d]) begin
+      if (dev_bits[d] != 0) begin
+        fail_count++;
         fail_device = d;
       end
     end
@@ -378,12 +429,32 @@ module tb_qz_recovery;
     if (fail_count == 0) begin
       exp_result = ISO_TRANSIENT;
       poison     = uncorr;
-    end else if (fail_count == 1 && single && $countones(fail) == 1 && fail[corrected_bit]) begin
+    end else if (fail_count == 1 && dev_bits[fail_device] == 1) begin
       exp_result = ISO_HARD_BIT;
       exp_hard   = 1'b1;
+      poison     = uncorr;
     end else if (fail_count == 1) begin
-      exp_restore.raw   = 1'b1;
-      exp_restore.beats = read_raw;
+      // A correction outside the failing device is written back, unless the
+      // failing lanes of its beat could hold an error with the same syndrome
+      bit outside;
+      outside = single && (corrected_bit % BEAT_BITS) / DEVICE_BITS != fail_device;
+      if (outside) begin
+        int beat;
+        int error;
+        beat  = corrected_bit / BEAT_BITS;
+        error = device_error(fail_device, bit_syndrome(corrected_bit % BEAT_BITS));
+        record(error != 0, "no error byte of the failing device has the corrected syndrome");
+        poison = 1'b1;
+        for (int l = 0; l < DEVICE_BITS; l++) begin
+          if (error[l] && !fail[beat*BEAT_BITS+fail_device*DEVICE_BITS+l]) begin
+            poison = 1'b0;
+          end
+        end
+        alias_seen[int'(poison)]++;
+      end else begin
+        exp_restore.raw   = 1'b1;
+        exp_restore.beats = read_raw;
+      end
       if (dev_mark[run.addr.rank].valid) begin
         exp_result = ISO_SKIPPED;
       end else begin
@@ -407,10 +478,11 @@ module tb_qz_recovery;
     end
     if (exp_hard) begin
       rec          = line_record(LOG_HARD_BIT, run.addr);
-      rec.device   = DEVICE_W'((corrected_bit % BEAT_BITS) / DEVICE_BITS);
-      rec.beat     = BEAT_IDX_W'(corrected_bit / BEAT_BITS);
-      rec.syndrome = read_dec.err_syndrome;
+      rec.device   = DEVICE_W'((fail_bit % BEAT_BITS) / DEVICE_BITS);
+      rec.beat     = BEAT_IDX_W'(fail_bit / BEAT_BITS);
+      rec.syndrome = bit_syndrome(fail_bit % BEAT_BITS);
       exp_log_q.push_back(rec);
+      hard_cases[int'(single && corrected_bit == fail_bit)][int'(uncorr)]++;
     end
     exp_scrub_event = 1'b0;
     if (poison) begin
@@ -708,10 +780,6 @@ module tb_qz_recovery;
       end
 
       // End of the isolation
-      if (hard_check_due) begin
-        hard_check_due = 1'b0;
-        check_hard_bits();
-      end
       if (iso_done.valid) begin
         record(run_valid && iso_done.addr == run.addr, "end of an isolation that does not run");
         record(col_index == col_count, $sformatf(
@@ -721,10 +789,6 @@ module tb_qz_recovery;
         record(hard_seen == int'(exp_hard) && scrub_seen == int'(exp_scrub_event), $sformatf(
                "hard-bit events %0d, scrub events %0d", hard_seen, scrub_seen));
         result_count[int'(exp_result)]++;
-        if (exp_hard) begin
-          add_hard_bit();
-        end
-        hard_check_due = 1'b1;
         run_valid = 1'b0;
         if (auto_unmark) begin
           dev_mark <= '0;
@@ -798,42 +862,6 @@ module tb_qz_recovery;
     end
   end
 
-  task automatic add_hard_bit();
-    hard_bit_t entry;
-    entry.valid    = 1'b1;
-    entry.addr     = run.addr;
-    entry.beat     = read_dec.err_beat;
-    entry.syndrome = read_dec.err_syndrome;
-    foreach (hard_model_q[i]) begin
-      if (hard_model_q[i] == entry) begin
-        return;
-      end
-    end
-    hard_model_q.push_back(entry);
-    if (hard_model_q.size() > HARD_BITS) begin
-      void'(hard_model_q.pop_front());
-    end
-  endtask
-
-  // The table holds exactly the last hard single-bit faults found
-  function automatic void check_hard_bits();
-    int valid_count;
-    valid_count = 0;
-    for (int e = 0; e < HARD_BITS; e++) begin
-      valid_count += int'(hard_bits[e].valid);
-    end
-    record(valid_count == hard_model_q.size(), $sformatf(
-           "%0d known hard bits, model %0d", valid_count, hard_model_q.size()));
-    foreach (hard_model_q[i]) begin
-      bit found;
-      found = 1'b0;
-      for (int e = 0; e < HARD_BITS; e++) begin
-        found |= hard_bits[e] == hard_model_q[i];
-      end
-      record(found, "known hard bit missing from the table");
-    end
-  endfunction
-
   function automatic dram_addr_t random_addr();
     dram_addr_t addr;
     addr.rank = RANK_W'(next_random() % NUM_RANKS);
@@ -869,8 +897,21 @@ module tb_qz_recovery;
   function automatic fault_t random_fault();
     fault_t fault;
     fault = no_fault();
-    case (next_random() % 6)
+    case (next_random() % 8)
       0: ;
+      7: begin
+        fault = no_fault();
+        fault.invert_bit = int'(next_random() % LINE_BEAT_BITS);
+        if (next_random() % 2 == 0) begin
+          fault.stuck_bit   = int'(next_random() % LINE_BEAT_BITS);
+          fault.stuck_value = next_random() % 2 == 0;
+        end
+      end
+      6: begin
+        fault = stuck(int'(next_random() % LINE_BEAT_BITS), next_random() % 2 == 0);
+        fault.second_bit = int'(next_random() % LINE_BEAT_BITS);
+        fault.second_value = next_random() % 2 == 0;
+      end
       1: fault = dead(int'(next_random() % NUM_DEVICES), dead_mode_e'(next_random() % 3));
       2, 3: fault = stuck(int'(next_random() % LINE_BEAT_BITS), next_random() % 2 == 0);
       4: begin
@@ -955,19 +996,139 @@ module tb_qz_recovery;
     run_one("transient double-bit flip", 0, addr, ISO_TRANSIENT);
     record(store[key_of(addr)] == encode_line(poison_line()), "uncorrectable line not poisoned");
 
-    addr = random_addr();
-    data = random_line();
-    set_line(addr, stuck(5 * BEAT_BITS + 12, !data[5*BEAT_DATA_BITS+12]), data);
-    run_one("stuck data cell", 1, addr, ISO_HARD_BIT);
-    record(store[key_of(addr)] == encode_line(data), "hard bit not written back corrected");
-    run_one("stuck data cell again", 0, addr, ISO_HARD_BIT);
+    // One stuck cell at each polarity, with step 2 corrected at that cell,
+    // corrected at another bit, and uncorrectable
+    for (int value = 0; value < 2; value++) begin
+      addr = random_addr();
+      data = random_line();
+      data[5*BEAT_DATA_BITS+12] = !value;
+      set_line(addr, stuck(5 * BEAT_BITS + 12, value), data);
+      run_one($sformatf("data cell stuck at %0d", value), 1, addr, ISO_HARD_BIT);
+      record(store[key_of(addr)] == encode_line(data), "hard bit not written back corrected");
+      run_one("stuck data cell again", 0, addr, ISO_HARD_BIT);
 
+      addr = random_addr();
+      data = random_line();
+      while (encode_line(data) [9*BEAT_BITS+35] == value) begin
+        data = random_line();
+      end
+      set_line(addr, stuck(9 * BEAT_BITS + 35, value), data);
+      run_one($sformatf("check-bit cell stuck at %0d", value), 2, addr, ISO_HARD_BIT);
+
+      addr = random_addr();
+      data = random_line();
+      data[2*BEAT_DATA_BITS+7] = value;
+      set_line(addr, stuck(2 * BEAT_BITS + 7, value), data);
+      flip(addr, 11 * BEAT_BITS + 30);
+      run_one("stuck cell and a flip of another bit", 1, addr, ISO_HARD_BIT);
+      record(read_dec.verdict == VERDICT_CORRECTED, "flip of another bit: step 2 not a correction");
+      record(store[key_of(addr)] == encode_line(data),
+             "correction of another bit not written back");
+
+      // A check bit of device 4 in beat 2 and a flip of device 0 in beat 9
+      addr = random_addr();
+      data = random_line();
+      while (encode_line(data) [2*BEAT_BITS+33] == value) begin
+        data = random_line();
+      end
+      set_line(addr, stuck(2 * BEAT_BITS + 33, value), data);
+      flip(addr, 9 * BEAT_BITS + 3);
+      run_one("stuck check bit and a flip in another beat", 0, addr, ISO_HARD_BIT);
+      record(read_dec.verdict == VERDICT_UNCORR, "stuck bit and flip: step 2 not uncorrectable");
+      record(store[key_of(addr)] == encode_line(poison_line()),
+             "uncorrectable line with one failing bit not poisoned");
+      record(!dev_mark[addr.rank].valid, "one failing bit marked its device");
+    end
+
+    // A cell that reads inverted fails in both read-backs, as one bit
     addr = random_addr();
     data = random_line();
-    set_line(addr, no_fault(), data);
-    fault = stuck(9 * BEAT_BITS + 35, !encode_line(data) [9*BEAT_BITS+35]);
-    faults[key_of(addr)] = fault;
-    run_one("stuck check-bit cell", 2, addr, ISO_HARD_BIT);
+    fault = no_fault();
+    fault.invert_bit = 13 * BEAT_BITS + 26;
+    set_line(addr, fault, data);
+    run_one("cell that reads inverted", 1, addr, ISO_HARD_BIT);
+    record(store[key_of(addr)] == encode_line(data), "inverted cell not written back corrected");
+
+    // Two stuck cells of device 2, which step 2 sees in two beats
+    addr = random_addr();
+    data = random_line();
+    fault = stuck(3 * BEAT_BITS + 2 * DEVICE_BITS + 1, !data[3*BEAT_DATA_BITS+17]);
+    fault.second_bit = 10 * BEAT_BITS + 2 * DEVICE_BITS + 6;
+    fault.second_value = !data[10*BEAT_DATA_BITS+22];
+    set_line(addr, fault, data);
+    run_one("two stuck cells of one device", 1, addr, ISO_MARKED);
+    record(read_dec.verdict == VERDICT_UNCORR, "two stuck cells: step 2 not uncorrectable");
+    record(dev_mark[addr.rank].valid && dev_mark[addr.rank].device == 3'd2,
+           "two stuck cells: device 2 not marked");
+    record(store[key_of(addr)] == read_raw, "two stuck cells: raw line not written back");
+    clear_marks();
+
+    // The same cells holding their values, and a flip of device 0 that step 2
+    // corrects: the corrected data is written back, marked or skipped
+    for (int skip = 0; skip < 2; skip++) begin
+      addr = random_addr();
+      data = random_line();
+      fault = stuck(3 * BEAT_BITS + 2 * DEVICE_BITS + 1, data[3*BEAT_DATA_BITS+17]);
+      fault.second_bit = 10 * BEAT_BITS + 2 * DEVICE_BITS + 6;
+      fault.second_value = data[10*BEAT_DATA_BITS+22];
+      set_line(addr, fault, data);
+      flip(addr, 6 * BEAT_BITS + 4);
+      if (skip != 0) begin
+        soft_mark_at     = SEEN_ZERO_WR_TAKE;
+        soft_mark_device = 2;
+      end
+      run_one(skip != 0 ? "flip outside a failing device, rank marked meanwhile" :
+                  "flip outside a failing device", 1, addr, skip != 0 ? ISO_SKIPPED : ISO_MARKED);
+      record(read_dec.verdict == VERDICT_CORRECTED, "flip outside a device: step 2 not a correction");
+      record(store[key_of(addr)] == encode_line(data),
+             "correction outside the failing device not written back");
+      clear_marks();
+    end
+
+    // A dead device that reads its own data, and a flip of device 0: the flip
+    // and an error of the dead device give the same syndrome
+    addr = random_addr();
+    data = random_line();
+    for (int k = 0; k < BEATS_PER_LINE; k++) begin
+      data[k*BEAT_DATA_BITS+3*DEVICE_BITS+:DEVICE_BITS] = '0;
+    end
+    set_line(addr, dead(3, DEAD_ZERO), data);
+    flip(addr, 7 * BEAT_BITS + 5);
+    run_one("unseen dead device and a flip in another device", 1, addr, ISO_MARKED);
+    record(read_dec.verdict == VERDICT_CORRECTED, "unseen dead device: step 2 not a correction");
+    record(store[key_of(addr)] == encode_line(poison_line()),
+           "correction that the failing device could explain not poisoned");
+    clear_marks();
+
+    // Stuck lanes of device 2 whose error in one beat has the syndrome of bit 5
+    begin
+      int error;
+      addr  = random_addr();
+      data  = '0;
+      error = device_error(2, bit_syndrome(5));
+      data[7*BEAT_DATA_BITS+2*DEVICE_BITS+:DEVICE_BITS] = DEVICE_BITS'(error);
+      data[12*BEAT_DATA_BITS+:BEAT_DATA_BITS] = 32'h0010_0081;
+      fault = no_fault();
+      fault.lane_device = 2;
+      fault.lane_mask = error;
+      set_line(addr, fault, data);
+      run_one("stuck lanes aliasing to a bit of another device", 0, addr, ISO_MARKED);
+      record(read_dec.verdict == VERDICT_CORRECTED && read_dec.data != data,
+             "stuck lanes: step 2 not a wrong correction");
+      record(store[key_of(addr)] == encode_line(poison_line()),
+             "aliased correction written back as data");
+      clear_marks();
+    end
+
+    // One stuck cell in each of two devices
+    addr = random_addr();
+    data = random_line();
+    fault = stuck(4 * BEAT_BITS + 9, !data[4*BEAT_DATA_BITS+9]);
+    fault.second_bit = 8 * BEAT_BITS + 36;
+    fault.second_value = !encode_line(data) [8*BEAT_BITS+36];
+    set_line(addr, fault, data);
+    run_one("one stuck cell in each of two devices", 0, addr, ISO_MULTI);
+    record(store[key_of(addr)] == encode_line(poison_line()), "two failing devices not poisoned");
 
     addr = random_addr();
     data = random_line();
@@ -1172,13 +1333,11 @@ module tb_qz_recovery;
     rd_pending_q.delete();
     wr_expect_q.delete();
     exp_log_q.delete();
-    hard_model_q.delete();
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_q[p].delete();
     end
-    run_valid      = 1'b0;
-    seen           = SEEN_NONE;
-    hard_check_due = 1'b0;
+    run_valid = 1'b0;
+    seen      = SEEN_NONE;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
     dev_mark <= '0;
@@ -1187,7 +1346,6 @@ module tb_qz_recovery;
         !blk.valid && !iso_busy && engine_idle && !rec_row.valid && !rec_col.valid &&
                !wr_data_valid && !log_valid && !mark_set.valid && !hold.valid,
         "engine not idle after reset");
-    check_hard_bits();
 
     addr = random_addr();
     set_line(addr, no_fault(), random_line());
@@ -1229,7 +1387,6 @@ module tb_qz_recovery;
     run_valid        = 1'b0;
     seen             = SEEN_NONE;
     blk_prev         = 1'b0;
-    hard_check_due   = 1'b0;
     auto_unmark      = 1'b0;
     stale_mark       = 1'b0;
     soft_mark_at     = SEEN_NONE;
@@ -1241,6 +1398,8 @@ module tb_qz_recovery;
     for (int i = 0; i < 8; i++) begin
       result_count[i] = 0;
     end
+    hard_cases = '{'{0, 0}, '{0, 0}};
+    alias_seen = '{0, 0};
     for (int b = 0; b < BEAT_BITS; b++) begin
       ecc_model_set_column(b, int'(ECC_H_COLS[b]));
     end
@@ -1294,6 +1453,15 @@ module tb_qz_recovery;
       record(result_count[r] != 0, $sformatf("no isolation with result %0d", r));
     end
     record(merges != 0, "no request was merged");
+    $display(
+        "hard bits: %0d with step 2 corrected at the bit, %0d corrected elsewhere, %0d uncorrectable",
+        hard_cases[1][0], hard_cases[0][0], hard_cases[0][1]);
+    record(hard_cases[1][0] != 0 && hard_cases[0][0] != 0 && hard_cases[0][1] != 0,
+           "a kind of hard single-bit fault was never seen");
+    $display("corrections outside a failing device: %0d written back, %0d poisoned",
+             alias_seen[0], alias_seen[1]);
+    record(alias_seen[0] != 0 && alias_seen[1] != 0,
+           "a correction outside a failing device was never written back or poisoned");
     $display("refused: %0d with the queue full, %0d scrub requests in the drain", refusals[0],
              refusals[1]);
     record(refusals[0] != 0 && refusals[1] != 0, "a kind of refusal was never seen");

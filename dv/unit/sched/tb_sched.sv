@@ -99,6 +99,7 @@ module tb_sched;
   logic phy_idle;
   power_state_t power_state;
   logic sr_done;
+  logic awake;
 
   qz_sched #(
       .NUM_RANKS(NUM_RANKS)
@@ -161,10 +162,12 @@ module tb_sched;
       .i_blk            (blk),
       .i_drain          (drain),
       .i_drain_idle     (drain_idle),
+      .i_adr_hold       (drain || !awake),
       .i_pd_idle        (pd_idle),
       .i_phy_rank_idle  ({NUM_RANKS{phy_idle}}),
       .o_power_state    (power_state),
-      .o_sr_done        (sr_done)
+      .o_sr_done        (sr_done),
+      .o_awake          (awake)
   );
 
   // Check the picks of each cycle
@@ -1768,6 +1771,10 @@ module tb_sched;
     for (int r = 0; r < NUM_RANKS; r++) begin
       all_sr &= prev_in_sr[r] && (cycle - cr[r].sre_cycle >= longint'(timing.cksre));
     end
+
+    // Outside a drain a rank in self-refresh has its SRX requested, so it no
+    // longer counts. No rank in self-refresh gets work during a drain here.
+    all_sr &= drain;
     if (sr_done !== (!started || all_sr)) begin
       fail($sformatf("self-refresh done is %0b, wanted %0b", sr_done, !started || all_sr));
     end

@@ -82,7 +82,6 @@ module tb_qz_wq;
     bit         held;
     verdict_e   verdict;
     bit         erasure;
-    bit         known_bit;
     line_data_t data;
   endclass
 
@@ -149,6 +148,8 @@ module tb_qz_wq;
   logic                           wq_row_take;
   logic                           wr_data_valid;
   wr_data_t                       wr_data;
+  logic                           log_valid;
+  log_rec_t                       log_rec;
   logic                           dec_valid;
   dec_line_t                      dec_line;
   logic        [ QUEUE_CNT_W-1:0] count;
@@ -282,6 +283,8 @@ module tb_qz_wq;
   int                             erasure_fills;
   int                             done_races;
   int                             blocked_checks;
+  int                             poison_records;
+  dram_addr_t                     poison_record_addr;
 
   // Urgency seen on valid candidates, indexed by cause
   int                             wr_urgency_seen [           2];
@@ -326,6 +329,8 @@ module tb_qz_wq;
       .i_wq_row_take    (wq_row_take),
       .o_wr_data_valid  (wr_data_valid),
       .o_wr_data        (wr_data),
+      .o_log_valid      (log_valid),
+      .o_log_rec        (log_rec),
       .i_dec_valid      (dec_valid),
       .i_dec_line       (dec_line),
       .o_count          (count),
@@ -592,7 +597,6 @@ module tb_qz_wq;
       ret.verdict = chance(20) ? VERDICT_CORRECTED : VERDICT_CLEAN;
     end
     ret.erasure   = ret.verdict == VERDICT_CORRECTED && chance(p_erasure);
-    ret.known_bit = ret.verdict == VERDICT_CORRECTED && !ret.erasure && chance(p_erasure / 2);
     if (ret.verdict == VERDICT_UNCORR) begin
       ret.data = random_line();
     end else begin
@@ -644,7 +648,7 @@ module tb_qz_wq;
         VERDICT_CLEAN: fill_entry(entry, ret.data, 1'b0);
         VERDICT_POISON: fill_entry(entry, ret.data, 1'b1);
         VERDICT_CORRECTED: begin
-          if (ret.erasure || ret.known_bit || entry.verified) begin
+          if (ret.erasure || entry.verified) begin
             fill_entry(entry, ret.data, 1'b0);
             if (entry.verified) verified_fills++;
             else erasure_fills++;
@@ -928,6 +932,9 @@ module tb_qz_wq;
     wr_exp_c wexp;
     bit match;
     bit poison;
+    bit record_due;
+    log_rec_t record_exp;
+    dram_addr_t record_addr;
 
     // Forward data: one of the line's versions since the lookup
     if (fwd_exp_q.size() > 0 && fwd_exp_q[0].due < cycle) begin
@@ -964,6 +971,8 @@ module tb_qz_wq;
     end
 
     // WR data exactly two cycles after the take
+    record_due = 1'b0;
+    record_exp = '0;
     if (wr_exp_q.size() > 0 && wr_exp_q[0].due < cycle) begin
       record(0, "WR data never appeared");
       void'(wr_exp_q.pop_front());
@@ -982,7 +991,32 @@ module tb_qz_wq;
                wr_data.poison,
                wexp.poison
                ));
+        record_due      = wexp.poison;
+        record_exp.kind = LOG_POISON_SET;
+        record_exp.rank = wexp.addr.rank;
+        record_exp.row  = wexp.addr.row;
+        record_exp.bg   = wexp.addr.bg;
+        record_exp.bank = wexp.addr.bank;
+        record_exp.col  = wexp.addr.col;
       end
+    end
+
+    // Every write of the poison signature gives one stored-poison record of its line
+    record_addr = {log_rec.rank, log_rec.row, log_rec.bg, log_rec.bank, log_rec.col};
+    if (log_valid) begin
+      poison_records++;
+      poison_record_addr = record_addr;
+    end
+    if (record_due) begin
+      record(log_valid && log_rec === record_exp, $sformatf(
+             "poisoned WR of %s: record valid %0d of kind %s for %s", addr_name(
+                 wexp.addr
+             ), log_valid, log_rec.kind.name(), addr_name(
+                 record_addr
+             )));
+    end else if (log_valid) begin
+      record(0, $sformatf("stored-poison record for %s without a poisoned WR", addr_name(
+             record_addr)));
     end
   endfunction
 
@@ -1217,7 +1251,6 @@ module tb_qz_wq;
         dec_line.idx      = WQ_IDX_W'(ret_cur.slot);
         dec_line.verdict  = ret_cur.verdict;
         dec_line.erasure  = ret_cur.erasure;
-        dec_line.known_bit = ret_cur.known_bit;
         dec_line.rank     = ret_cur.entry.addr.rank;
         dec_line.err_beat = BEAT_IDX_W'(rnd());
         dec_line.data     = ret_cur.data;
@@ -1813,16 +1846,14 @@ module tb_qz_wq;
   endtask
 
   // Give a held RMW return its verdict and let it come back
-  task automatic release_return(entry_c entry, verdict_e verdict, bit erasure,
-                                bit known_bit = 1'b0);
+  task automatic release_return(entry_c entry, verdict_e verdict, bit erasure);
     line_key_t key;
     key = entry.addr;
     while (!entry.rmw_out) wait_cycles(1);
     foreach (ret_q[i]) begin
       if (ret_q[i].entry == entry) begin
         ret_q[i].verdict = verdict;
-        ret_q[i].erasure   = erasure;
-        ret_q[i].known_bit = known_bit;
+        ret_q[i].erasure = erasure;
         if (verdict == VERDICT_UNCORR) begin
           ret_q[i].data = random_line();
         end else begin
@@ -1950,8 +1981,11 @@ module tb_qz_wq;
     wr_q.push_back(make_req(line_d, byte_strb(8), cycle));
     wait_written();
     entry = open_entry(line_d);
-    release_return(entry, VERDICT_CORRECTED, 1'b0, 1'b1);
-    record(entry.filled && !req_valid, "known hard-bit correction did not fill");
+    release_return(entry, VERDICT_CORRECTED, 1'b0);
+    record(entry.rmw_wait && !entry.filled, "correction in a rank without a mark did not wait");
+    wait_isolations();
+    release_return(entry, VERDICT_CORRECTED, 1'b0);
+    record(entry.filled && !entry.rmw_poison, "correction after its isolation did not fill");
     tb_write_mode = 1'b1;
     p_wr_take     = 100;
     while (!entry.issued) wait_cycles(1);
@@ -1991,6 +2025,95 @@ module tb_qz_wq;
     drain();
   endtask
 
+  // Poison signature of the interface specification, one word per beat
+  function automatic line_data_t signature_line();
+    line_data_t line;
+    for (int k = 0; k < LINE_BITS / 32; k++) begin
+      line[k*32+:32] = 32'h9e37_79b9 * (k + 1);
+    end
+    return line;
+  endfunction
+
+  // Issue the WR of an entry and wait until its data has left
+  task automatic issue_entry(entry_c entry);
+    tb_write_mode = 1'b1;
+    p_wr_take     = 100;
+    while (!entry.issued) wait_cycles(1);
+    wait_cycles(4);
+    tb_write_mode = 1'b0;
+    p_wr_take     = 0;
+  endtask
+
+  // A partial write over a stored-poisoned line writes the signature again
+  // with one stored-poison record, until a full-line write replaces it
+  task automatic run_rmw_poison();
+    dram_addr_t line;
+    entry_c entry;
+    wr_req_c req;
+    int records_before;
+    begin_test("RMW read of a stored-poisoned line", 5000);
+    quiet();
+    pool.delete();
+    line          = make_addr(1, 5, 2, 'h1b0, 9);
+    tb_write_mode = 1'b0;
+    hold_rmw      = 1'b1;
+    p_wr_take     = 0;
+    p_rmw_take    = 100;
+    p_row_take    = 100;
+    p_can         = 100;
+
+    // Write exactly the signature as a full line
+    $display("[%0d]   full-line write of the signature", cycle);
+    records_before = poison_records;
+    req            = make_req(line, '1, cycle);
+    req.data       = signature_line();
+    wr_q.push_back(req);
+    wait_written();
+    entry = open_entry(line);
+    issue_entry(entry);
+    record(poison_records == records_before, "record for a full-line write of the signature");
+
+    // Merge a partial write over the old line, which the decoder reads as poison
+    $display("[%0d]   partial write over the stored-poisoned line", cycle);
+    records_before = poison_records;
+    wr_q.push_back(make_req(line, byte_strb(17), cycle));
+    wait_written();
+    entry = open_entry(line);
+    release_return(entry, VERDICT_POISON, 1'b0);
+    record(entry.filled && entry.rmw_poison && !req_valid,
+           "stored-poisoned RMW read did not fill the entry poisoned");
+    wr_q.push_back(make_req(line, byte_strb(50), cycle));
+    wait_written();
+    record(poison_records == records_before, "stored-poison record before the WR");
+    issue_entry(entry);
+    record(poison_records == records_before + 1 && poison_record_addr == line, $sformatf(
+           "%0d stored-poison records for the partial write, expected one of %s",
+           poison_records - records_before, addr_name(line)));
+
+    // Replace the poison with a full-line write
+    $display("[%0d]   full-line write over the poisoned line", cycle);
+    records_before = poison_records;
+    wr_q.push_back(make_req(line, '1, cycle));
+    wait_written();
+    entry = open_entry(line);
+    issue_entry(entry);
+    record(poison_records == records_before, "record for a full-line write over the poison");
+
+    // Merge a full-line write into a poisoned entry, which clears its poison
+    $display("[%0d]   full-line write merged into a poisoned entry", cycle);
+    records_before = poison_records;
+    wr_q.push_back(make_req(line, byte_strb(3), cycle));
+    wait_written();
+    entry = open_entry(line);
+    release_return(entry, VERDICT_POISON, 1'b0);
+    record(entry.filled && entry.rmw_poison, "stored-poisoned RMW read did not fill poisoned");
+    wr_q.push_back(make_req(line, '1, cycle));
+    wait_written();
+    issue_entry(entry);
+    record(poison_records == records_before, "record for a poisoned entry made full");
+    drain();
+  endtask
+
   // Reset in mid-traffic, then a write in the first cycle after reset
   task automatic run_reset();
     begin_test("reset in mid-traffic", 20000);
@@ -2018,6 +2141,7 @@ module tb_qz_wq;
     rmw_takes = 0;
     fills     = 0;
     forwards  = 0;
+    poison_records = 0;
     rng_state = SEED;
     if ($value$plusargs("seed=%d", rng_state)) begin
       if (rng_state == 0) rng_state = SEED;
@@ -2074,6 +2198,7 @@ module tb_qz_wq;
     run_random("random traffic on 96 lines, full queue", 10000, 96, 90);
     run_urgent_rows();
     run_rmw_isolation();
+    run_rmw_poison();
     run_random("random traffic on 32 lines, short write-age caps", 8000, 32, 60, 1'b1);
     bcast_delay = 1'b1;
     run_random("random merges on 8 lines, delayed row broadcast", 8000, 8, 70);
@@ -2115,6 +2240,8 @@ module tb_qz_wq;
            "a release path unseen");
     record(verified_fills > 0 && verified_poison > 0 && erasure_fills > 0, "a fill path unseen");
     record(blocked_checks > 0, "no candidate checked against a block");
+    $display("%0d stored-poison records", poison_records);
+    record(poison_records > 0, "no stored-poison record");
 
     $display("%0d writes, %0d WRs, %0d RMW reads, %0d fills, %0d forwards", writes, wr_takes,
              rmw_takes, fills, forwards);
