@@ -114,13 +114,17 @@ AdrBound adr_drain_bound(const DmcSettings& t, const AdrLoad& load) {
 
   // Sweeps with every row left, stretched by the refreshes of their rank,
   // each followed by the clear of its bank's counters
+  // A sweep row takes at least 3 cycles from its ACT to its PRE and from its
+  // PRE to the next ACT, whatever T_RAS and T_RP hold
   if (sweeps > 0 && triggering) {
+    const long long sweep_row = std::max<long long>(t.t_rc, std::max(t.t_ras, 3) + std::max(t.t_rp, 3));
     const long long usable = std::max<long long>(1, t.t_refi - t.t_rfc - t.t_rp);
-    const uint64_t sweep = (kRows * static_cast<uint64_t>(neighbor_cycle) * static_cast<uint64_t>(t.t_refi) +
+    const uint64_t sweep = (kRows * static_cast<uint64_t>(sweep_row) * static_cast<uint64_t>(t.t_refi) +
                             static_cast<uint64_t>(usable) - 1) / static_cast<uint64_t>(usable) + 2 * 64;
     add("sweeps", static_cast<uint64_t>(sweeps) * sweep,
-        text("sweeps %lld x (65536 rows x max(T_RC, T_RAS + T_RP) %lld x T_REFI / (T_REFI - T_RFC - T_RP) + 128)",
-             sweeps, neighbor_cycle));
+        text("sweeps %lld x (65536 rows x max(T_RC, max(T_RAS, 3) + max(T_RP, 3)) %lld x T_REFI / "
+             "(T_REFI - T_RFC - T_RP) + 128)",
+             sweeps, sweep_row));
   }
 
   // Close and enter self-refresh

@@ -37,6 +37,7 @@ Ddr5Model::Ddr5Model(const Ddr5Config& config, const Ddr5Timing& timing)
   impl_->ranks.resize(size_t(config_.num_ranks));
   impl_->device_faults.resize(size_t(config_.num_ranks));
   impl_->random.seed(config_.pattern_seed ^ (uint64_t(config_.subchannel) * 0x9E3779B97F4A7C15ull));
+  impl_->undefined_random.seed(config_.undefined_seed ^ (uint64_t(config_.subchannel + 1) * 0xC2B2AE3D27D4EB4Full));
 }
 
 Ddr5Model::~Ddr5Model() = default;
@@ -157,11 +158,28 @@ void Ddr5Model::controller_reset(bool keep_scheduled_reads) {
       rank.mode = Ddr5RankMode::kActive;
     }
   }
-  impl_->writes_due.clear();
+  for (Ddr5WriteDue& write : impl_->writes_due) {
+    write.lost = true;
+  }
   if (!keep_scheduled_reads) {
     reads_.clear();
   }
 }
+
+std::vector<Ddr5Loc> Ddr5Model::lost_writes() const {
+  std::vector<Ddr5Loc> locations;
+  std::vector<uint32_t> keys;
+  for (const Ddr5WriteDue& write : impl_->writes_due) {
+    uint32_t key = Impl::key(write.loc);
+    if (write.lost && std::find(keys.begin(), keys.end(), key) == keys.end()) {
+      keys.push_back(key);
+      locations.push_back(write.loc);
+    }
+  }
+  return locations;
+}
+
+uint64_t Ddr5Model::undefined_stores() const { return impl_->undefined_stores; }
 
 void Ddr5Model::start_refresh_clock() {
   for (Ddr5Rank& rank : impl_->ranks) {
@@ -239,10 +257,11 @@ void Ddr5Model::Impl::write_data(Ddr5Model& model, const PhyOut& out) {
     return;
   }
   std::vector<Ddr5WriteDue> due;
+  std::vector<Ddr5WriteDue> lost;
   for (auto it = writes_due.begin(); it != writes_due.end();) {
     if (it->cycle <= now) {
       if (it->cycle == now) {
-        due.push_back(*it);
+        (it->lost ? lost : due).push_back(*it);
       }
       it = writes_due.erase(it);
     } else {
@@ -250,10 +269,29 @@ void Ddr5Model::Impl::write_data(Ddr5Model& model, const PhyOut& out) {
     }
   }
 
+  // Store what the bus carries for a lost write, random bytes when it is idle
+  for (const Ddr5WriteDue& write : lost) {
+    uint64_t beats[kDdr5BeatsPerBurst];
+    model.read_raw(write.loc, beats);
+    for (int j = 0; j < kDdr5BeatsPerCycle; ++j) {
+      beats[write.half * kDdr5BeatsPerCycle + j] =
+          out.wrdata_valid ? out.wrdata.beat(j) : undefined_random() & kDdr5BeatMask;
+    }
+    model.write_raw(write.loc, beats);
+    if (out.wrdata_valid) {
+      model.flag(write.loc.rank, write.loc.bg, write.loc.bank, "WRDATA",
+                 "write data valid for a WR issued before the controller reset");
+    } else {
+      ++undefined_stores;
+    }
+  }
+
   if (out.wrdata_valid) {
     ++model.stats_.write_bus_cycles;
     if (due.empty()) {
-      model.flag(-1, -1, -1, "WRDATA", "write data valid with no WR due in this cycle");
+      if (lost.empty()) {
+        model.flag(-1, -1, -1, "WRDATA", "write data valid with no WR due in this cycle");
+      }
       return;
     }
     for (const Ddr5WriteDue& write : due) {

@@ -176,6 +176,11 @@ struct Ddr5Config {
   bool zero_fill = false;
   uint64_t pattern_seed = 0x5155455A4F4E3544ull;
 
+  // Seed of the random bytes that a WR stores when a controller reset has
+  // cut off its data. Give each run its own seed, so that no test can come
+  // to rely on these bytes.
+  uint64_t undefined_seed = 0;
+
   // Controller cycles that every command to a bank keeps after a row command
   // that acts on the bank, and an ACT after an ACT or REFsb of its rank and a
   // REFsb after a REFsb of its rank. The timing values 0 and 1 of the row
@@ -247,11 +252,22 @@ class Ddr5Model {
 
   // Controller reset
   //
-  // Closes every bank and clears timers, write-data expectations and the
-  // refresh clocks. Reads whose data is scheduled still return when
-  // keep_scheduled_reads is set, as from a PHY after a real reset. Ranks in
-  // self-refresh stay there and must see SRX first. Stored data is kept.
+  // Closes every bank and clears timers and the refresh clocks. Reads whose
+  // data is scheduled still return when keep_scheduled_reads is set, as from
+  // a PHY after a real reset. Ranks in self-refresh stay there and must see
+  // SRX first. Stored data is kept, except where a WR has already reached
+  // the DRAM: the reset holds o_phy_wrdata_valid low, so each data cycle of
+  // such a WR that comes without data stores random bytes from
+  // undefined_seed in its eight beats. These lost writes are not flagged,
+  // and data that does come in their cycle is stored but flagged as data for
+  // a WR from before the reset.
   void controller_reset(bool keep_scheduled_reads);
+
+  // Locations of lost writes whose data cycles are still to come
+  std::vector<Ddr5Loc> lost_writes() const;
+
+  // Data cycles of lost writes that stored random bytes
+  uint64_t undefined_stores() const;
 
   // Starts the refresh-debt clock of every rank in this cycle (call it when
   // the controller is enabled). A rank in self-refresh starts counting at SRX.

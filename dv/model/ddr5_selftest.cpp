@@ -807,6 +807,74 @@ void test_reset() {
     expect_clean("write data owed before reset is not expected after it", b);
   }
   {
+    // Store an old line, reset between a WR and its data
+    const Ddr5Loc loc{0, 2, 1, 10, 7};
+    uint64_t old_line[kDdr5BeatsPerBurst];
+    for (int k = 0; k < kDdr5BeatsPerBurst; ++k) {
+      old_line[k] = test_beat(5, k);
+    }
+    std::vector<std::vector<uint64_t>> stored;
+    for (uint64_t seed : {1, 1, 2}) {
+      Ddr5Config config = quiet_config();
+      config.undefined_seed = seed;
+      Bench b(config);
+      b.model.write_raw(loc, old_line);
+      b.act(0, 0, 2, 1, 10);
+      b.col(5, true, 0, 2, 1, 7, false);
+      b.run_to(7);
+      b.model.controller_reset(false);
+      const std::vector<Ddr5Loc> lost = b.model.lost_writes();
+      check(lost.size() == 1 && lost[0].bg == 2 && lost[0].bank == 1 && lost[0].row == 10 && lost[0].col == 7,
+            "the WR without its data is a lost write after reset", std::to_string(lost.size()));
+      b.run_to(40);
+      expect_clean("a lost write", b);
+      uint64_t now[kDdr5BeatsPerBurst];
+      b.model.read_raw(loc, now);
+      int same = 0;
+      for (int k = 0; k < kDdr5BeatsPerBurst; ++k) {
+        same += now[k] == old_line[k];
+      }
+      check(same == 0 && b.model.undefined_stores() == 2 && b.model.lost_writes().empty(),
+            "a lost write leaves no beat of the old line (seed " + std::to_string(seed) + ")",
+            std::to_string(same) + " beats kept, " + std::to_string(b.model.undefined_stores()) + " stores");
+      stored.emplace_back(now, now + kDdr5BeatsPerBurst);
+    }
+    check(stored[0] == stored[1] && stored[0] != stored[2], "the bytes of a lost write follow its seed only");
+  }
+  {
+    // Reset between the two data cycles of a WR
+    Bench b;
+    b.act(0, 0, 0, 0, 10);
+    b.wr(5, 0, 0, 0, 0, false, 3);
+    b.run_to(11);
+    b.model.controller_reset(false);
+    b.plan.erase(11);
+    b.run_to(40);
+    uint64_t now[kDdr5BeatsPerBurst];
+    b.model.read_raw(Ddr5Loc{0, 0, 0, 10, 0}, now);
+    int first = 0;
+    int second = 0;
+    for (int k = 0; k < kDdr5BeatsPerCycle; ++k) {
+      first += now[k] == test_beat(3, k);
+      second += now[k + kDdr5BeatsPerCycle] == test_beat(3, k + kDdr5BeatsPerCycle);
+    }
+    expect_clean("a reset between the data cycles of a WR", b);
+    check(first == kDdr5BeatsPerCycle && second == 0 && b.model.undefined_stores() == 1,
+          "the first half is stored and the second half is undefined",
+          std::to_string(first) + " and " + std::to_string(second) + " beats match");
+  }
+  {
+    // Data for a WR from before the reset is flagged
+    Bench b;
+    b.act(0, 0, 0, 0, 10);
+    b.wr(5, 0, 0, 0);
+    b.run_to(7);
+    b.model.controller_reset(false);
+    b.run_to(40);
+    expect_rule("write data after reset for a WR before it", b, "WRDATA");
+    check(b.model.undefined_stores() == 0, "data that comes for a lost write is stored");
+  }
+  {
     Bench b;
     b.row(0, RowCmd::kSre);
     b.run_to(10);

@@ -113,6 +113,7 @@ struct Ddr5WriteDue {
   uint64_t cycle;
   int half;
   Ddr5Loc loc;
+  bool lost = false;
 };
 
 struct Ddr5Model::Impl {
@@ -137,6 +138,10 @@ struct Ddr5Model::Impl {
 
   std::map<std::string, uint64_t> rule_counts;
   std::mt19937_64 random;
+
+  // Bytes stored for a WR whose data a controller reset cut off
+  std::mt19937_64 undefined_random;
+  uint64_t undefined_stores = 0;
 
   // Command checks and state updates
   void row_command(Ddr5Model& model, const PhyOut& out, int64_t pos);

@@ -275,6 +275,15 @@ void RefModel::after_reset() {
   }
 }
 
+void RefModel::line_undefined(uint64_t line) {
+  if (line_decerr(line)) return;
+  Version& stored = history(line).versions.back();
+  stored.undefined = true;
+  stored.known = 0;
+  stored.poison = false;
+  stored.flips.clear();
+}
+
 bool RefModel::line_persistent(uint64_t line) const {
   const uint64_t page = (line * kLineBytes) >> 12;
   return persist_base_ <= page && page < persist_limit_;
@@ -319,8 +328,30 @@ void RefModel::apply_faults(uint64_t line, const Version& version, std::array<ui
   }
 }
 
+// Failing devices and bits of the pattern test. A stuck bit fails one of the
+// two patterns, a stored flip is overwritten.
+void RefModel::pattern_failures(uint64_t line, unsigned& devices, int& bits) const {
+  const DramAddr dram = map_line(build_, line, bg_hash_);
+  std::array<uint64_t, kBeatsPerLine> failing{};
+  for (const Fault& fault : faults_) {
+    if (fault.kind != Fault::Kind::Stuck) continue;
+    const bool hit = fault.whole_rank ? (fault.subch == dram.subch && fault.rank == dram.rank) : fault.line == line;
+    if (!hit) continue;
+    for (int k = 0; k < kBeatsPerLine; ++k)
+      if ((fault.beat_mask >> k) & 1) failing[k] |= fault.bit_mask;
+  }
+  devices = 0;
+  bits = 0;
+  for (int k = 0; k < kBeatsPerLine; ++k) {
+    bits += __builtin_popcountll(failing[k]);
+    for (int device = 0; device < kDevices; ++device)
+      if ((failing[k] >> (8 * device)) & 0xff) devices |= 1u << device;
+  }
+}
+
 // An isolation of the line writes the poison signature when its pattern test
-// finds no failing device after an uncorrectable read, or two or more devices
+// finds two or more failing devices, or after an uncorrectable read when it
+// finds no failing bit or exactly one
 bool RefModel::isolation_may_poison(uint64_t line, const Version& version) const {
   std::array<uint64_t, kBeatsPerLine> raw;
   ecc_.encode_line(version.data, raw);
@@ -329,18 +360,11 @@ bool RefModel::isolation_may_poison(uint64_t line, const Version& version) const
   const Ecc::Verdict verdict = ecc_.decode_line(raw, -1, data);
   if (verdict == Ecc::Verdict::Clean) return false;
 
-  // A stuck bit fails one of the two patterns, a stored flip is overwritten
-  const DramAddr dram = map_line(build_, line, bg_hash_);
   unsigned failing = 0;
-  for (const Fault& fault : faults_) {
-    if (fault.kind != Fault::Kind::Stuck) continue;
-    const bool hit = fault.whole_rank ? (fault.subch == dram.subch && fault.rank == dram.rank) : fault.line == line;
-    if (!hit || fault.beat_mask == 0) continue;
-    for (int device = 0; device < kDevices; ++device)
-      if ((fault.bit_mask >> (8 * device)) & 0xff) failing |= 1u << device;
-  }
+  int bits = 0;
+  pattern_failures(line, failing, bits);
   const int devices = __builtin_popcount(failing);
-  return devices >= 2 || (devices == 0 && verdict == Ecc::Verdict::Uncorrectable);
+  return devices >= 2 || (bits <= 1 && verdict == Ecc::Verdict::Uncorrectable);
 }
 
 LineOutcome RefModel::recovery_outcome(uint64_t line, const Version& version) {
@@ -410,6 +434,15 @@ LineOutcome RefModel::outcome(uint64_t line, const Version& version, bool consum
                   faults_.end());
   }
 
+  // A lost write's bytes decode to anything, poison included
+  if (version.undefined) {
+    result.undefined = true;
+    result.poison = false;
+    result.poison_allowed = true;
+    result.corrected = false;
+    result.known = version.known;
+  }
+
   // Faults on bytes nobody wrote leave the outcome open
   if (result.known != full_mask()) {
     bool touched = !version.flips.empty();
@@ -459,20 +492,13 @@ RecoveryReads RefModel::recovery_reads(uint64_t line) const {
   std::array<uint64_t, kBeatsPerLine> first = raw;
   apply_faults(line, stored, first, true);
 
-  // Failing devices of the pattern test, from the stuck faults
-  const DramAddr dram = map_line(build_, line, bg_hash_);
+  // Failing devices and bits of the pattern test, from the stuck faults
   unsigned failing = 0;
-  for (const Fault& fault : faults_) {
-    if (fault.kind != Fault::Kind::Stuck) continue;
-    const bool hit = fault.whole_rank ? (fault.subch == dram.subch && fault.rank == dram.rank) : fault.line == line;
-    if (!hit || fault.beat_mask == 0) continue;
-    for (int device = 0; device < kDevices; ++device)
-      if ((fault.bit_mask >> (8 * device)) & 0xff) failing |= 1u << device;
-  }
+  int failing_bits = 0;
+  pattern_failures(line, failing, failing_bits);
 
   int mark = mark_of(line);
   bool verified = false;
-  bool known_hard = false;
   LineData data;
   for (int pass = 0; pass < 4; ++pass) {
     // First read, and the retry of an uncorrectable one
@@ -485,7 +511,7 @@ RecoveryReads RefModel::recovery_reads(uint64_t line) const {
     if (verdict == Ecc::Verdict::Clean) break;
     if (verdict == Ecc::Verdict::Corrected) {
       ++cost.corrected_host;
-      if (mark >= 0 || verified || known_hard) break;
+      if (mark >= 0 || verified) break;
     }
 
     // The isolation reads the line, and runs the pattern test unless it is clean
@@ -501,18 +527,11 @@ RecoveryReads RefModel::recovery_reads(uint64_t line) const {
     }
     cost.isolation += 2;
 
-    // Write-back of the classified line
+    // Write-back of the classified line. A mark writes the raw line back, a
+    // hard single-bit fault writes the corrected data as a transient does.
     const int devices = __builtin_popcount(failing);
     std::array<uint64_t, kBeatsPerLine> written = raw;
-    if (devices == 1 && step2 == Ecc::Verdict::Corrected) {
-      // A hard single-bit fault or a device mark; both leave the stuck bits in place
-      const int device = __builtin_ctz(failing);
-      uint64_t corrected_bits = 0;
-      for (int k = 0; k < kBeatsPerLine; ++k) corrected_bits |= held[k] ^ raw[k];
-      known_hard = (corrected_bits & ~(0xffull << (8 * device))) == 0 && __builtin_popcountll(corrected_bits) == 1;
-      if (!known_hard) mark = device;
-      written = known_hard ? raw : held;
-    } else if (devices == 1) {
+    if (devices == 1 && failing_bits >= 2) {
       mark = __builtin_ctz(failing);
       written = held;
     } else if (devices >= 2 || step2 == Ecc::Verdict::Uncorrectable) {
@@ -546,10 +565,12 @@ void RefModel::isolation_ended(uint64_t line, int result) {
     ecc_.encode_line(stored->data, raw);
     apply_faults(line, *stored, raw, false);
     LineData data;
-    if (result == kSeveralDevices || ecc_.decode_line(raw, -1, data) == Ecc::Verdict::Uncorrectable) {
+    if (result == kSeveralDevices ||
+        (!stored->undefined && ecc_.decode_line(raw, -1, data) == Ecc::Verdict::Uncorrectable)) {
       stored->data = Ecc::poison_signature();
       stored->known = full_mask();
       stored->poison = true;
+      stored->undefined = false;
     }
   }
   for (Version& version : found->second.versions) version.flips.clear();
@@ -661,6 +682,7 @@ void RefModel::write_accepted(WriteTxn& txn, uint64_t cycle) {
         if ((write.mask >> i) & 1) merged[i] = write.data[i];
       next.data = merged;
       next.known = known | write.mask;
+      next.undefined = base.undefined;
 
       // The RMW read may meet an isolation that cannot mark a single device
       if (recovery_rules_)

@@ -119,6 +119,7 @@ struct LineOutcome {
   uint64_t serial = 0;
   LineData data{};
   uint64_t known = 0;  // bytes whose value is defined
+  bool undefined = false;  // a lost write left the line undefined, so poison is allowed
 };
 
 // DRAM reads of one host read of a line under the recovery rules, with no
@@ -175,6 +176,11 @@ class RefModel {
   // A reset loses queued writes, so bytes that any pending version changed become unknown
   void after_reset();
 
+  // A WR of the line reached the DRAM before a reset and its data never
+  // came. The line reads as any data or poison until a full-line write, and
+  // a partial write merges over the undefined bytes.
+  void line_undefined(uint64_t line);
+
   // Every acknowledged write has reached DRAM (STATUS.IDLE seen with no traffic)
   void settled() { settled_serial_ = next_serial_ - 1; }
 
@@ -224,6 +230,7 @@ class RefModel {
     uint64_t known;
     bool poison;
     bool may_poison = false;  // an isolation may have stored it poisoned
+    bool undefined = false;   // stored by a lost write, see line_undefined
     uint64_t acked_cycle;
     const WriteTxn* writer;
     std::vector<uint64_t> flips;  // stored flip masks per beat, empty when none
@@ -239,6 +246,7 @@ class RefModel {
                     bool with_transient) const;
   LineOutcome outcome(uint64_t line, const Version& version, bool consume);
   LineOutcome recovery_outcome(uint64_t line, const Version& version);
+  void pattern_failures(uint64_t line, unsigned& devices, int& bits) const;
   bool isolation_may_poison(uint64_t line, const Version& version) const;
   int mark_of(uint64_t line) const;
 

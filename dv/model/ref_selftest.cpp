@@ -165,6 +165,18 @@ void test_adr_bound() {
   with_sweep.sweeps = -1;
   check(adr_drain_bound(settings, with_sweep).term("sweeps") == 64 * one_sweep, "worst case of 32 sweeps per rank");
 
+  // Count T_RAS and T_RP of a sweep row as at least 3
+  DmcSettings short_rows = settings;
+  short_rows.t_ras = 1;
+  short_rows.t_rp = 1;
+  short_rows.t_rc = 2;
+  with_sweep.sweeps = 1;
+  const uint64_t usable = 1248 - 95 - 1;
+  const uint64_t short_sweep = (65536ull * 6 * 1248 + usable - 1) / usable + 128;
+  check(adr_drain_bound(short_rows, with_sweep).term("sweeps") == short_sweep,
+        "a sweep row takes 6 cycles at T_RAS 1, T_RP 1 and T_RC 2",
+        std::to_string(adr_drain_bound(short_rows, with_sweep).term("sweeps")));
+
   DmcSettings slower = settings;
   check(slower.set_register(0x080, 200) && slower.t_rfc == 200, "T_RFC set by offset");
   check(adr_drain_bound(slower, load).total > base.total, "a longer T_RFC lengthens the bound");
@@ -368,6 +380,88 @@ void test_recovery_reads() {
   check(reflipped.corrected && !reflipped.poison && reflipped.data == data, "a repaired line flipped again is one flip");
 }
 
+// Classification of the pattern test by failing devices and bits
+void test_pattern_classes() {
+  std::printf("-- pattern classes\n");
+  RefModel ref(Build::large());
+  ref.set_recovery_rules(true);
+  LineData data;
+  for (int i = 0; i < kLineBytes; ++i) data[i] = static_cast<uint8_t>(11 * i + 7);
+  std::array<uint64_t, kBeatsPerLine> raw;
+  ref.ecc().encode_line(data, raw);
+
+  // One stuck data bit opposite to its value: a corrected line, isolated on every read
+  const uint64_t line = 0x4008;
+  WriteTxn write = line_write(data, line, ~0ull);
+  ref.write_accepted(write, 1);
+  ref.write_acked(write, 2);
+  Fault cell;
+  cell.kind = Fault::Kind::Stuck;
+  cell.line = line;
+  cell.beat_mask = 1u << 4;
+  cell.bit_mask = 1ull << 13;
+  cell.value = (raw[4] & cell.bit_mask) ^ cell.bit_mask;
+  ref.add_fault(cell);
+  const RecoveryReads hard = ref.recovery_reads(line);
+  check(hard.host == 2 && hard.isolation == 3 && hard.isolations == 1 && hard.corrected_host == 2 && !hard.poison,
+        "one stuck bit: isolated, then released verified",
+        std::to_string(hard.host) + " " + std::to_string(hard.isolation) + " " + std::to_string(hard.corrected_host));
+  const LineOutcome held = ref.expect_line(line);
+  check(held.data == data && !held.poison && !held.poison_allowed, "one stuck bit: true data only");
+
+  // A stuck check bit and a stored flip: uncorrectable, and the hard fault stores poison
+  const uint64_t other = 0x400a;
+  WriteTxn second = line_write(data, other, ~0ull);
+  ref.write_accepted(second, 3);
+  ref.write_acked(second, 4);
+  Fault check_bit = cell;
+  check_bit.line = other;
+  check_bit.beat_mask = 1u << 2;
+  check_bit.bit_mask = 1ull << 35;
+  check_bit.value = (raw[2] & check_bit.bit_mask) ^ check_bit.bit_mask;
+  ref.add_fault(check_bit);
+  Fault flip;
+  flip.kind = Fault::Kind::Flip;
+  flip.line = other;
+  flip.beat_mask = 1u << 9;
+  flip.bit_mask = 1ull << 1;
+  ref.add_fault(flip);
+  const RecoveryReads mixed = ref.recovery_reads(other);
+  check(mixed.host == 2 && mixed.isolations == 1 && mixed.poison, "stuck bit and flip: poison, one isolation");
+  check(ref.expect_line(other).poison_allowed, "stuck bit and flip: the isolation may store poison");
+
+  // A partial write whose RMW read meets them may be stored poisoned
+  RefModel merge(Build::large());
+  merge.set_recovery_rules(true);
+  WriteTxn base = line_write(data, other, ~0ull);
+  merge.write_accepted(base, 1);
+  merge.write_acked(base, 2);
+  merge.add_fault(check_bit);
+  merge.add_fault(flip);
+  LineData update = data;
+  update[0] ^= 0xff;
+  WriteTxn partial = line_write(update, other, 1);
+  merge.write_accepted(partial, 3);
+  merge.write_acked(partial, 4);
+  merge.clear_faults();
+  check(merge.expect_line(other).poison_allowed, "partial write over a stuck bit and a flip may be stored poisoned");
+
+  ref.isolation_ended(other, 2);
+  check(ref.expect_line(other).poison, "hard single-bit result after an uncorrectable read stores poison");
+
+  // A second device failing makes a corrected line poisonable
+  const DramAddr dram = map_line(ref.build(), line, false);
+  Fault dead;
+  dead.kind = Fault::Kind::Stuck;
+  dead.whole_rank = true;
+  dead.subch = dram.subch;
+  dead.rank = dram.rank;
+  dead.bit_mask = 0xffull << 24;
+  dead.value = 0;
+  ref.add_fault(dead);
+  check(ref.expect_line(line).poison_allowed, "stuck bit and a dead device: the isolation may store poison");
+}
+
 }  // namespace
 
 int main() {
@@ -376,6 +470,7 @@ int main() {
   test_adr_bound();
   test_recovery_rules();
   test_recovery_reads();
+  test_pattern_classes();
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
 }

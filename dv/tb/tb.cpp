@@ -208,6 +208,7 @@ Tb::Tb(const Options& opts)
     config.pullin = 4;
     config.rh_check = false;
     config.zero_fill = true;
+    config.undefined_seed = opts.seed * 0x9E3779B97F4A7C15ull + 0x4C4F5354ull;
     config.print_violations = true;
     config.max_kept_violations = 100;
     ddr.push_back(std::make_unique<qz::Ddr5Model>(config));
@@ -379,6 +380,16 @@ void Tb::reset(int cycles, bool keep_scheduled_reads) {
   apb.clear();
   for (auto& model : ddr) model->controller_reset(keep_scheduled_reads);
   ref.after_reset();
+
+  // Mark the lines of WRs whose data the reset cut off
+  size_t lost = 0;
+  for (int s = 0; s < build.num_subch; ++s)
+    for (const qz::Ddr5Loc& loc : ddr[s]->lost_writes()) {
+      const qz::DramAddr dram{s, loc.rank, loc.bg, loc.bank, loc.row, loc.col};
+      ref.line_undefined(qz::line_of(build, dram, ref.bg_hash()));
+      ++lost;
+    }
+  if (lost) progress("reset: %zu WRs without their data, their lines are undefined", lost);
   for (int i = 0; i < cycles; ++i) tick();
   misc.rst_n = true;
 }
@@ -610,7 +621,7 @@ bool Tb::line_stored(uint64_t line, uint32_t dev_mark, std::string* why) {
   const qz::Ecc::Verdict verdict = ref.ecc().decode_line(raw, mark_in(dev_mark, dram.subch, dram.rank), data);
   const bool poison = verdict == qz::Ecc::Verdict::Uncorrectable || data == qz::Ecc::poison_signature();
   char text[256];
-  if (poison != want.poison) {
+  if (poison != want.poison && !(poison && want.undefined)) {
     std::snprintf(text, sizeof text, "line 0x%llx is stored %s, expected %s", static_cast<unsigned long long>(line),
                   poison ? "poisoned" : "clean", want.poison ? "poison" : "data");
     if (why) *why = text;

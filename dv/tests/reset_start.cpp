@@ -42,6 +42,10 @@ TB_TEST(reset_mid_traffic) {
     tb.drain();
   }
   for (int i = 0; i < 128; ++i) read_line(tb, i % 8, base + i);
+
+  // Lines written around a reset hold old or new bytes, or any data or poison where a WR lost its data
+  for (int i = 0; i < 8; ++i) read_line(tb, i, base + 200 + i);
+  for (int round = 0; round < 3; ++round) read_line(tb, 8, base + 300 + round);
   tb.drain();
 }
 
