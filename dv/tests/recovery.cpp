@@ -68,10 +68,19 @@ void check_raw_clean(tb::Tb& tb, uint64_t line) {
     }
 }
 
+// Log records of one type that name a line
+int records_at(const tb::Tb& tb, int type, const qz::DramAddr& dram) {
+  int count = 0;
+  for (const tb::LogRecord& record : tb.log_records)
+    if (record.type == type && record.at(dram)) ++count;
+  return count;
+}
+
 }  // namespace
 
 // A stuck device that disturbs one beat of a sparse line aliases to a single-bit
-// syndrome of another device; the isolation marks the stuck device
+// syndrome of another device. The isolation marks the stuck device and stores
+// the line poisoned, because the stuck lanes explain the syndrome as well.
 TB_TEST(r7_alias_stuck_device) {
   if (!tb.start()) return;
   tb.mirror_faults = false;
@@ -111,26 +120,43 @@ TB_TEST(r7_alias_stuck_device) {
   tb.check(verdict == qz::Ecc::Verdict::Corrected && decoded != data,
            "the stuck lanes do not alias to a single-bit correction");
 
-  // Every read of the sparse line returns its data
-  for (int i = 0; i < 3; ++i) read_line(tb, 2 + i, sparse);
+  // Every read of the sparse line returns poison
+  allow_poison(tb, {sparse});
+  std::vector<tb::ReadPtr> sparse_reads;
+  for (int i = 0; i < 3; ++i) sparse_reads.push_back(read_line(tb, 2 + i, sparse));
   tb.drain();
   tb.run(200);
-  read_line(tb, 5, sparse);
+  sparse_reads.push_back(read_line(tb, 5, sparse));
   tb.drain();
   watch.poll();
   tb.check(watch.marked(0, rank), "device %d not marked after the sparse line was read", device);
   watch.check_marked(0, rank);
+  const qz::DramAddr sparse_dram = qz::map_line(tb.build, sparse, false);
   bool result = false;
   for (const tb::LogRecord& record : tb.log_records)
     if (record.type == tb::reg::kLogIsoResult && record.result == tb::reg::kIsoDeviceMarked &&
-        record.device == device && record.at(qz::map_line(tb.build, sparse, false)))
+        record.device == device && record.at(sparse_dram))
       result = true;
   tb.check(result || tb.log_lost() > 0, "no isolation result 'device marked' for the sparse line");
+  const int stored_records = records_at(tb, tb::reg::kLogPoisonStored, sparse_dram);
+  tb.check(stored_records == 1 || (stored_records == 0 && tb.log_lost() > 0),
+           "%d stored-poison records for the sparse line, expected 1", stored_records);
+  tb.check(raw_poisoned(tb, sparse), "the sparse line is not stored as the poison signature");
 
-  // The rest of the rank is erasure-decoded
-  for (uint64_t line : others) read_line(tb, 6, line);
+  // The rest of the rank is erasure-decoded and the sparse line stays poisoned
+  std::vector<tb::ReadPtr> other_reads;
+  for (uint64_t line : others) other_reads.push_back(read_line(tb, 6, line));
+  sparse_reads.push_back(read_line(tb, 7, sparse));
   tb.drain();
-  tb.check(tb.axi.poison_seen == 0, "%llu poisoned beats", static_cast<unsigned long long>(tb.axi.poison_seen));
+  for (size_t i = 0; i < sparse_reads.size(); ++i)
+    tb.check(read_poisoned(sparse_reads[i]), "read %zu of the sparse line did not return poison", i);
+  for (size_t i = 0; i < other_reads.size(); ++i)
+    tb.check(read_okay(other_reads[i]), "line 0x%llx of the marked rank did not return OKAY",
+             static_cast<unsigned long long>(others[i]));
+  const uint64_t sparse_beats = sparse_reads.size() * (qz::kLineBytes / tb.build.data_bytes);
+  tb.progress("%zu reads of the sparse line poisoned, %zu other lines read", sparse_reads.size(), other_reads.size());
+  tb.check(tb.axi.poison_seen == sparse_beats, "%llu poisoned beats, expected the %llu of the sparse line",
+           static_cast<unsigned long long>(tb.axi.poison_seen), static_cast<unsigned long long>(sparse_beats));
 }
 
 // A full write acknowledged while an earlier read of its line waits for recovery survives
@@ -254,7 +280,8 @@ TB_TEST(dead_device_random) {
   }
 }
 
-// Reads in flight when a device is marked, by software and by the isolation, return correct data
+// Reads in flight when a device is marked, by software and by the isolation,
+// return correct data, apart from the line whose isolation stored it poisoned
 TB_TEST(mark_in_flight) {
   if (!tb.start()) return;
   tb.mirror_faults = false;
@@ -316,16 +343,73 @@ TB_TEST(mark_in_flight) {
     tb.stuck_cell(line, device, beat, error, true);
   }
   watch.failing(subch, hw_rank, device);
+  allow_poison(tb, sparse);
+  tb.collect_log();
+  const uint32_t lost_before = tb.log_lost();
+  std::vector<std::vector<tb::ReadPtr>> reads(sparse.size());
   for (int pass = 0; pass < 2; ++pass)
-    for (uint64_t line : sparse) read_line(tb, 4 + pass, line);
+    for (size_t i = 0; i < sparse.size(); ++i) reads[i].push_back(read_line(tb, 4 + pass, sparse[i]));
+
+  // Pop the log while the reads run, because their corrected records alone fill it
+  const uint64_t reads_start = tb.cycle;
+  while (!tb.axi.idle() && !tb.stop_requested() && tb.cycle - reads_start < 60000) {
+    tb.collect_log();
+    tb.run(1);
+  }
   tb.drain(60000);
   watch.poll();
   tb.check(watch.marked(subch, hw_rank), "aliasing stuck cells did not mark device %d", device);
   watch.check_marked(subch, hw_rank);
-  for (uint64_t line : sparse) read_line(tb, 6, line);
+
+  // The isolation that sets the mark stores its line poisoned, and the later
+  // isolations of the rank skip, so every other line keeps its encoding
+  int poisoned = -1;
+  int poisoned_lines = 0;
+  for (size_t i = 0; i < sparse.size(); ++i) {
+    if (!raw_poisoned(tb, sparse[i])) {
+      check_raw_clean(tb, sparse[i]);
+      continue;
+    }
+    poisoned = static_cast<int>(i);
+    ++poisoned_lines;
+  }
+  tb.check(poisoned_lines == 1, "%d aliasing lines stored as the poison signature, expected 1", poisoned_lines);
+  if (poisoned_lines != 1) poisoned = -1;
+  int poisoned_records = 0;
+  for (size_t i = 0; i < sparse.size(); ++i) {
+    const qz::DramAddr dram = qz::map_line(tb.build, sparse[i], false);
+    int marked_results = 0;
+    for (const tb::LogRecord& record : tb.log_records)
+      if (record.type == tb::reg::kLogIsoResult && record.result == tb::reg::kIsoDeviceMarked && record.at(dram) &&
+          record.device == device)
+        ++marked_results;
+    const int stored_records = records_at(tb, tb::reg::kLogPoisonStored, dram);
+    const int want = static_cast<int>(i) == poisoned ? 1 : 0;
+    const bool lost = want == 1 && tb.log_lost() > lost_before;
+    tb.check(marked_results == want || (lost && marked_results == 0),
+             "line %zu: %d isolation results 'device marked', expected %d", i, marked_results, want);
+    tb.check(stored_records == want || (lost && stored_records == 0),
+             "line %zu: %d stored-poison records, expected %d", i, stored_records, want);
+    if (want == 1) poisoned_records = marked_results + stored_records;
+  }
+  tb.progress("line %d of %zu stored poisoned by the isolation that marked device %d, %d of its 2 records seen, "
+              "%u records lost meanwhile",
+              poisoned, sparse.size(), device, poisoned_records, tb.log_lost() - lost_before);
+
+  // Only the poisoned line returns poison, before and after the mark
+  for (size_t i = 0; i < sparse.size(); ++i) reads[i].push_back(read_line(tb, 6, sparse[i]));
   tb.drain();
-  tb.check(tb.axi.poison_seen == 0, "poison returned around a hardware mark (%llu beats)",
-           static_cast<unsigned long long>(tb.axi.poison_seen));
+  for (size_t i = 0; i < sparse.size(); ++i)
+    for (size_t n = 0; n < reads[i].size(); ++n) {
+      if (static_cast<int>(i) == poisoned)
+        tb.check(read_poisoned(reads[i][n]), "read %zu of poisoned line %zu did not return poison", n, i);
+      else
+        tb.check(read_okay(reads[i][n]), "read %zu of line %zu did not return OKAY", n, i);
+    }
+  const uint64_t poisoned_beats =
+      poisoned < 0 ? 0 : reads[poisoned].size() * (qz::kLineBytes / tb.build.data_bytes);
+  tb.check(tb.axi.poison_seen == poisoned_beats, "%llu poisoned beats around a hardware mark, expected %llu",
+           static_cast<unsigned long long>(tb.axi.poison_seen), static_cast<unsigned long long>(poisoned_beats));
 }
 
 // Partial writes to a rank marked by the isolation merge over erasure-corrected old bytes

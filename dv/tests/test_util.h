@@ -2,6 +2,8 @@
 
 #pragma once
 
+#include <algorithm>
+#include <array>
 #include <cstdint>
 #include <random>
 #include <vector>
@@ -77,6 +79,42 @@ inline uint64_t line_at(const tb::Tb& tb, int subch, int rank, int bg, int bank,
            (static_cast<uint64_t>(col) << 6) | (static_cast<uint64_t>(rank) << 12) | (static_cast<uint64_t>(row) << 13);
   return static_cast<uint64_t>(bg) | (static_cast<uint64_t>(bank) << 3) | (static_cast<uint64_t>(col) << 5) |
          (static_cast<uint64_t>(row) << 11);
+}
+
+// Raw stored line equals the normal encoding of the poison signature
+inline bool raw_poisoned(tb::Tb& tb, uint64_t line) {
+  std::array<uint64_t, qz::kBeatsPerLine> encoded;
+  tb.ref.ecc().encode_line(qz::Ecc::poison_signature(), encoded);
+  uint64_t beats[qz::kDdr5BeatsPerBurst];
+  tb.ddr[tb.subch_of(line)]->read_raw(tb.loc_of(line), beats);
+  for (int k = 0; k < qz::kBeatsPerLine; ++k)
+    if (beats[k] != encoded[k]) return false;
+  return true;
+}
+
+// Every beat of a finished read is SLVERR with RUSER set. The AXI master
+// checks the beats after an excused first beat itself and records none.
+inline bool read_poisoned(const tb::ReadPtr& read) {
+  if (!read->done || read->ruser.empty() || read->ruser[0] < 0) return false;
+  for (size_t beat = 0; beat < read->ruser.size(); ++beat)
+    if (read->ruser[beat] >= 0 && (read->rresp[beat] != qz::kSlvErr || read->ruser[beat] != 1)) return false;
+  return true;
+}
+
+// Every beat of a finished read is OKAY without poison
+inline bool read_okay(const tb::ReadPtr& read) {
+  if (!read->done) return false;
+  for (size_t beat = 0; beat < read->ruser.size(); ++beat)
+    if (read->rresp[beat] != qz::kOkay || read->ruser[beat] != 0) return false;
+  return true;
+}
+
+// Accept poison on the given lines, on top of the handler already installed
+inline void allow_poison(tb::Tb& tb, const std::vector<uint64_t>& lines) {
+  const auto watch_allows = tb.axi.poison_allowed;
+  tb.axi.poison_allowed = [lines, watch_allows](const qz::ReadTxn& txn, uint64_t line) {
+    return std::find(lines.begin(), lines.end(), line) != lines.end() || (watch_allows && watch_allows(txn, line));
+  };
 }
 
 }  // namespace tests

@@ -55,7 +55,8 @@ std::string list(const std::vector<int>& values) {
 // One read of a line is released verified by the line's isolation, its re-read
 // meets an uncorrectable pair while another line's isolation runs, and then a
 // stuck device aliases the line to a single-bit correction. The end of the
-// other isolation must not release that correction.
+// other isolation must not release that correction, and the line's own
+// isolation marks the device and stores the line poisoned.
 TB_TEST(verified_rewait) {
   if (!tb.start()) return;
   tb.mirror_faults = false;
@@ -122,11 +123,12 @@ TB_TEST(verified_rewait) {
   // Flip a bit of each line, then read the other line while the first isolation runs
   tb.flip_stored(line, 1, 11, 0x10);
   tb.flip_stored(other, 1, 3, 0x04);
+  allow_poison(tb, {line});
   read = read_line(tb, 1, line);
   if (!tb.wait_for([&] { return (tb.reg_read(tb::reg::kStatus) & tb::reg::kStatusIsolating) != 0; }, 4000,
                    "the isolation of the line"))
     return;
-  read_line(tb, 2, other);
+  const tb::ReadPtr other_read = read_line(tb, 2, other);
   tb.progress("line 0x%llx read with a flipped bit, line 0x%llx read during its isolation",
               static_cast<unsigned long long>(line), static_cast<unsigned long long>(other));
 
@@ -172,10 +174,22 @@ TB_TEST(verified_rewait) {
   tb.check(next_results.size() == 1 && next_results[0] == tb::reg::kIsoTransient,
            "other line isolation results %s, expected one transient", list(next_results).c_str());
   watch.check_marked(subch, rank);
+  const int stored_records = static_cast<int>(std::count_if(
+      tb.log_records.begin(), tb.log_records.end(),
+      [&](const tb::LogRecord& record) { return record.type == tb::reg::kLogPoisonStored && record.at(dram); }));
+  tb.progress("%d stored-poison records of the line, %u records lost", stored_records, tb.log_lost());
+  tb.check(stored_records == 1 || (stored_records == 0 && tb.log_lost() > 0),
+           "%d stored-poison records for the line, expected 1", stored_records);
+  tb.check(raw_poisoned(tb, line), "the line is not stored as the poison signature");
 
-  // Later reads are erasure-decoded
-  read_line(tb, 3, line);
-  read_line(tb, 4, other);
+  // The line stays poisoned and the other line is erasure-decoded
+  const tb::ReadPtr line_again = read_line(tb, 3, line);
+  const tb::ReadPtr other_again = read_line(tb, 4, other);
   tb.drain();
-  tb.check(tb.axi.poison_seen == 0, "%llu poisoned beats", static_cast<unsigned long long>(tb.axi.poison_seen));
+  tb.check(read_poisoned(read), "the waiting read of the line did not return poison");
+  tb.check(read_poisoned(line_again), "the read of the line after the mark did not return poison");
+  tb.check(read_okay(other_read) && read_okay(other_again), "a read of the other line did not return OKAY");
+  const uint64_t line_beats = 2 * (qz::kLineBytes / tb.build.data_bytes);
+  tb.check(tb.axi.poison_seen == line_beats, "%llu poisoned beats, expected the %llu of the line",
+           static_cast<unsigned long long>(tb.axi.poison_seen), static_cast<unsigned long long>(line_beats));
 }
