@@ -266,12 +266,21 @@ void RefModel::after_reset() {
     if (kept.serial > settled_serial_) {
       kept.known = 0;
       kept.flips.clear();
+
+      // Keep poison allowed while an older poisoned or undefined line may still be stored
+      size_t first = 0;
+      for (size_t i = 0; i < hist.versions.size(); ++i)
+        if (hist.versions[i].serial <= settled_serial_) first = i;
+      bool open = hist.open_until > settled_serial_;
+      for (size_t i = first; i < hist.versions.size(); ++i) open = open || reads_open(hist.versions[i]);
+      kept.undefined = kept.undefined || open;
     }
     kept.acked_cycle = 0;
     kept.writer = nullptr;
     hist.versions.clear();
     hist.versions.push_back(kept);
     hist.readers = 0;
+    hist.open_until = 0;
   }
 }
 
@@ -309,8 +318,13 @@ RefModel::History& RefModel::history(uint64_t line) {
 void RefModel::prune(uint64_t line, History& hist) {
   (void)line;
   if (hist.readers) return;
-  while (hist.versions.size() > 1 && hist.versions[1].acked_cycle != kNever) hist.versions.pop_front();
+  while (hist.versions.size() > 1 && hist.versions[1].acked_cycle != kNever) {
+    if (reads_open(hist.versions[0])) hist.open_until = std::max(hist.open_until, hist.versions[1].serial);
+    hist.versions.pop_front();
+  }
 }
+
+bool RefModel::reads_open(const Version& version) { return version.poison || version.may_poison || version.undefined; }
 
 void RefModel::apply_faults(uint64_t line, const Version& version, std::array<uint64_t, kBeatsPerLine>& raw,
                             bool with_transient) const {

@@ -173,7 +173,9 @@ class RefModel {
   void add_fault(const Fault& fault);
   void clear_faults();
 
-  // A reset loses queued writes, so bytes that any pending version changed become unknown
+  // A reset loses queued writes, so bytes that any pending version changed
+  // become unknown, and the line stays undefined while it may still hold an
+  // older version that reads as poison or undefined
   void after_reset();
 
   // A WR of the line reached the DRAM before a reset and its data never
@@ -238,10 +240,14 @@ class RefModel {
   struct History {
     std::deque<Version> versions;
     int readers = 0;
+    // A pruned version that read as poison or undefined may stay in DRAM
+    // until the write with this serial has settled
+    uint64_t open_until = 0;
   };
 
   History& history(uint64_t line);
   void prune(uint64_t line, History& hist);
+  static bool reads_open(const Version& version);
   void apply_faults(uint64_t line, const Version& version, std::array<uint64_t, kBeatsPerLine>& raw,
                     bool with_transient) const;
   LineOutcome outcome(uint64_t line, const Version& version, bool consume);

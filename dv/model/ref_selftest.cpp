@@ -319,6 +319,48 @@ void test_recovery_rules() {
   check(plain.expect_line(line).poison && !plain.expect_line(line).poison_allowed, "rules off: poison after retry");
 }
 
+// Lines left undefined by a reset, and older contents that a reset uncovers
+void test_undefined_lines() {
+  std::printf("-- undefined lines\n");
+  RefModel ref(Build::large());
+  LineData data;
+  for (int i = 0; i < kLineBytes; ++i) data[i] = static_cast<uint8_t>(41 * i + 7);
+  LineData other = data;
+  other[9] ^= 0x44;
+  const uint64_t line = 0x4008;
+
+  // A WR whose data a reset cut off
+  WriteTxn first = line_write(data, line, ~0ull);
+  ref.write_accepted(first, 1);
+  ref.write_acked(first, 2);
+  ref.after_reset();
+  ref.line_undefined(line);
+  const LineOutcome lost = ref.expect_line(line);
+  check(lost.undefined && lost.poison_allowed && !lost.poison && lost.known == 0,
+        "a lost write leaves the line undefined");
+  check(answer(ref, line, 3, other, true).empty() && answer(ref, line, 4, other, false).empty(),
+        "an undefined line reads as poison or any data");
+
+  // A full write that the next reset may have lost in its queue
+  ref.settled();
+  WriteTxn queued = line_write(data, line, ~0ull);
+  ref.write_accepted(queued, 5);
+  ref.write_acked(queued, 6);
+  check(!ref.expect_line(line).poison_allowed, "a queued full write reads back as data");
+  ref.after_reset();
+  check(ref.expect_line(line).poison_allowed, "a reset that may have lost the full write uncovers the undefined line");
+
+  // A settled full write survives the next reset
+  WriteTxn stored = line_write(data, line, ~0ull);
+  ref.write_accepted(stored, 7);
+  ref.write_acked(stored, 8);
+  ref.settled();
+  ref.after_reset();
+  const LineOutcome kept = ref.expect_line(line);
+  check(!kept.poison_allowed && !kept.undefined && kept.known == ~0ull && kept.data == data,
+        "a settled full write replaces the undefined line");
+}
+
 // Reads of one host read under the re-read rule, and flips cleared by an isolation
 void test_recovery_reads() {
   std::printf("-- recovery reads\n");
@@ -471,6 +513,7 @@ int main() {
   test_recovery_rules();
   test_recovery_reads();
   test_pattern_classes();
+  test_undefined_lines();
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed == 0 ? 0 : 1;
 }

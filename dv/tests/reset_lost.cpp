@@ -47,13 +47,24 @@ bool all_beats(const tb::ReadPtr& read, int resp, int ruser) {
   return true;
 }
 
-bool logged(const tb::Tb& tb, int type, uint64_t line, size_t from, int result = -1) {
+qz::LineData read_data(const tb::ReadPtr& read) {
+  qz::LineData data{};
+  size_t offset = 0;
+  for (const std::vector<uint8_t>& beat : read->rdata)
+    for (uint8_t byte : beat)
+      if (offset < data.size()) data[offset++] = byte;
+  return data;
+}
+
+// Log records of one type from index first on, at the line or elsewhere in its subchannel
+std::vector<tb::LogRecord> records(const tb::Tb& tb, int type, uint64_t line, size_t first, bool at_line = true) {
   const qz::DramAddr dram = qz::map_line(tb.build, line, tb.ref.bg_hash());
-  for (size_t i = from; i < tb.log_records.size(); ++i) {
+  std::vector<tb::LogRecord> found;
+  for (size_t i = first; i < tb.log_records.size(); ++i) {
     const tb::LogRecord& record = tb.log_records[i];
-    if (record.type == type && record.at(dram) && (result < 0 || record.result == result)) return true;
+    if (record.type == type && record.subch == dram.subch && record.at(dram) == at_line) found.push_back(record);
   }
-  return false;
+  return found;
 }
 
 }  // namespace
@@ -63,7 +74,6 @@ bool logged(const tb::Tb& tb, int type, uint64_t line, size_t from, int result =
 TB_TEST(reset_lost_write) {
   const char* name = "reset_lost_write";
   const int write_latency = static_cast<int>(tb::reg::kTimingReset[tb::reg::kWl]);
-  constexpr int kTransient = 1;
   if (!tb.start()) return;
 
   // Lines in eight banks of subchannel 0 rank 0, one column each
@@ -98,6 +108,10 @@ TB_TEST(reset_lost_write) {
                 static_cast<unsigned long long>(hit), static_cast<unsigned long long>(wr_cycle));
     tb.reset(4 + static_cast<int>(tb.rng() % 4), true);
 
+    // Let the data cycles of the cut-off WRs pass
+    qz::Ddr5Model& device = *tb.ddr[qz::map_line(tb.build, hit, tb.ref.bg_hash()).subch];
+    if (!tb.wait_for([&] { return device.lost_writes().empty(); }, 64, "the data cycles of the lost WRs")) return;
+
     // Beats whose data never came hold neither the old nor the new line
     const RawLine now = stored_raw(tb, hit);
     const int first = delay == write_latency ? qz::kDdr5BeatsPerCycle : 0;
@@ -119,7 +133,8 @@ TB_TEST(reset_lost_write) {
 
     // Read the line, or merge a partial write over it
     if (!tb.start()) return;
-    const bool broken = stored_verdict(tb, hit) == qz::Ecc::Verdict::Uncorrectable;
+    qz::LineData decoded;
+    const bool broken = stored_verdict(tb, hit, &decoded) == qz::Ecc::Verdict::Uncorrectable;
     uncorrectable += broken;
     const size_t log_from = tb.log_records.size();
     const bool partial = round % 2 == 1;
@@ -130,22 +145,50 @@ TB_TEST(reset_lost_write) {
     tb::ReadPtr read = read_line(tb, 2, hit);
     tb.drain();
     tb.wait_idle_status();
+    if (!tb.wait_for([&] { return (tb.reg_read(tb::reg::kStatus) & tb::reg::kStatusIsolating) == 0; }, 20000,
+                     "STATUS.ISOLATING to clear"))
+      return;
     tb.collect_log();
+    qz::LineData stored;
+    const qz::Ecc::Verdict verdict = stored_verdict(tb, hit, &stored);
+    const bool signature = verdict == qz::Ecc::Verdict::Clean && stored == qz::Ecc::poison_signature();
+    const std::vector<tb::LogRecord> starts = records(tb, tb::reg::kLogIsoStart, hit, log_from);
 
-    // An uncorrectable line is read as poison, isolated and stored as the signature
+    // A clean or corrected line is read back with its decoded bytes
+    if (!broken) {
+      tb.check(all_beats(read, qz::kOkay, 0) && verdict == qz::Ecc::Verdict::Clean && read_data(read) == stored &&
+                   (partial || stored == decoded),
+               "%s: line 0x%llx decoded from a lost write did not read back as stored", name,
+               static_cast<unsigned long long>(hit));
+    }
+
+    // An uncorrectable line reads as poison. The first isolation of the line
+    // finds it uncorrectable and no failing bit, so it stores the signature.
+    // Only another isolation can keep the line's own from running.
     if (broken) {
-      qz::LineData data;
-      const qz::Ecc::Verdict verdict = stored_verdict(tb, hit, &data);
+      const std::vector<tb::LogRecord> results = records(tb, tb::reg::kLogIsoResult, hit, log_from);
+      const bool others = !records(tb, tb::reg::kLogIsoStart, hit, log_from, false).empty();
       tb.check(all_beats(read, qz::kSlvErr, 1), "%s: an uncorrectable line read after a %s gave no poison", name,
                partial ? "partial write" : "reset");
-      tb.check(verdict == qz::Ecc::Verdict::Clean && data == qz::Ecc::poison_signature(),
-               "%s: line 0x%llx is not stored as the poison signature after its isolation", name,
+      tb.check(!starts.empty() || (others && !partial), "%s: line 0x%llx returned poison but was never isolated",
+               name, static_cast<unsigned long long>(hit));
+      tb.check(starts.size() == results.size(), "%s: line 0x%llx has %zu isolation starts and %zu results", name,
+               static_cast<unsigned long long>(hit), starts.size(), results.size());
+      bool results_ok = true;
+      for (size_t n = 0; n < results.size(); ++n)
+        results_ok = results_ok && results[n].result == (n == 0 ? tb::reg::kIsoTransient : tb::reg::kIsoClean);
+      tb.check(results_ok, "%s: isolation results of line 0x%llx are not transient and then clean", name,
                static_cast<unsigned long long>(hit));
-      tb.check(logged(tb, tb::reg::kLogIsoStart, hit, log_from) &&
-                   logged(tb, tb::reg::kLogIsoResult, hit, log_from, kTransient) &&
-                   logged(tb, tb::reg::kLogPoisonStored, hit, log_from),
-               "%s: no isolation start, transient result and stored-poison record for line 0x%llx", name,
-               static_cast<unsigned long long>(hit));
+      if (!starts.empty() || partial) {
+        tb.check(signature, "%s: line 0x%llx is not stored as the poison signature after its isolation", name,
+                 static_cast<unsigned long long>(hit));
+        tb.check(!records(tb, tb::reg::kLogPoisonStored, hit, log_from).empty(),
+                 "%s: no stored-poison record for line 0x%llx", name, static_cast<unsigned long long>(hit));
+      } else {
+        tb.check(verdict == qz::Ecc::Verdict::Uncorrectable || signature,
+                 "%s: line 0x%llx no longer reads as poison without an isolation", name,
+                 static_cast<unsigned long long>(hit));
+      }
     }
 
     // A full write makes the line whole again
@@ -157,8 +200,8 @@ TB_TEST(reset_lost_write) {
              static_cast<unsigned long long>(hit));
     read_back(tb, lines);
     tb.wait_idle_status();
-    tb.progress("%s: round %d done, line %s, %zu log records", name, round, broken ? "uncorrectable" : "decodable",
-                tb.log_records.size());
+    tb.progress("%s: round %d done, line %s, isolated %zu times, %zu log records", name, round,
+                broken ? "uncorrectable" : "decodable", starts.size(), tb.log_records.size());
   }
   tb.check(uncorrectable > 0, "%s: no line that a reset cut off read as uncorrectable in %d rounds", name, rounds);
 }
