@@ -19,12 +19,17 @@ derived timing values were reviewed before their RTL, which added T1 to T9.
 The ACT mask per rank with the tracker's count of the broadcast ACT, the
 check of the write timings at enable and the head registers of the
 front-end queues were reviewed before their RTL, which added U1 to U4.
+The release RTL held the faults V9 to V17. Their fixes (the ADR request
+that returns before the ranks are awake, the classification of one
+failing bit and the removal of the known hard-fault release) were reviewed
+before their RTL, which added W1 to W14.
 Each row below gives the failing case in short, its severity,
 the fix taken into the design or the specification, the test or run that
-covers it and its result at the release RTL. A test named in the table is in
+covers it and its result at the current RTL. A test named in the table is in
 the test plan (the testbench README). A result of pass means that every test
-and proof named in the row passed in the CI run of the release (``make
-test``, ``make formal``), and a run outside CI gives its own result.
+and proof named in the row passed in the last CI run (``make test``, ``make
+formal``), and a run outside CI gives its own result. A row whose fix was
+taken out again says so.
 
 .. list-table::
    :header-rows: 1
@@ -173,10 +178,11 @@ test``, ``make formal``), and a run outside CI gives its own result.
        device only, the device is marked, and erasure decoding later turns a
        single-bit error in another device into silent corruption.
      - high
-     - A pattern test that fails only at the corrected bit logs a hard
-       single-bit fault and releases the data without a mark.
-     - Top-level test ``ecc_case_a``: a hard single-bit fault record, no
-       mark, and a later single-bit error in another device corrected.
+     - A pattern test in which exactly one bit fails logs a hard
+       single-bit fault and marks nothing (row V11).
+     - Top-level tests ``ecc_case_a``, ``iso_stuck_check_flip``: a hard
+       single-bit fault record, no mark, and a later single-bit error in
+       another device corrected.
      - Pass
    * - D3
      - A line stored poisoned by a check-bit pattern loses the pattern when a
@@ -398,11 +404,12 @@ test``, ``make formal``), and a run outside CI gives its own result.
        a few such lines keep the isolation queue full and reads behind them get
        poison.
      - medium
-     - A table of the last 16 hard single-bit faults per subchannel releases a
-       matching correction at once.
-     - Top-level test ``ecc_case_a`` (one isolation, then the known hard
-       fault is released at once).
-     - Pass
+     - A table of the last 16 hard single-bit faults per subchannel released
+       a matching correction at once. The table was taken out again, because
+       a dead device can alias to a known hard bit (row V12), so the case is
+       open and listed in the known issues.
+     - Top-level test ``ecc_case_a`` (an isolation for each corrected read).
+     - Open
    * - E15
      - A reset between the SRE of two ranks leaves one rank in self-refresh and
        one awake, and neither start mode is legal.
@@ -803,3 +810,219 @@ test``, ``make formal``), and a run outside CI gives its own result.
      - ``make test`` (model self-test with both bounds), ``make
        adr-during-sweep``.
      - Pass; ``make adr-during-sweep`` passed on both builds
+   * - V9
+     - The ADR request falls for two cycles after ``o_adr_done`` and rises
+       again. The SRX of a rank is picked in the cycle the request returns,
+       and ``o_adr_done`` rises in the next cycle with that rank out of
+       self-refresh, because the power state steps two cycles after a pick.
+       With a gap of one or three cycles a write accepted in the gap waits
+       for a rank in self-refresh, which gets no SRX in a drain, and
+       ``o_adr_done`` never rises.
+     - high
+     - A rank counts as in self-refresh only while no SRX to it is wanted,
+       registered or taken. Acceptance stays stopped until every rank is
+       out of self-refresh and past ``T_XS``. In a drain a rank in
+       self-refresh gets SRX for drain work of its own, is drained and gets
+       SRE again.
+     - Top-level test ``adr_request_again``, scheduler testbench, proof of
+       ``qz_adr``.
+     - Pass
+   * - V10
+     - A power command left registered when the drain ends (PREab or SRE)
+       can be taken after a gap of one cycle, while the state of its rank
+       already says awake.
+     - medium
+     - A power request is dropped when its rank changes state without a
+       take.
+     - Top-level test ``adr_request_again``, scheduler testbench.
+     - Pass
+   * - V11
+     - A stuck check bit and a transient flip of another device in one line.
+       The read is uncorrectable, the pattern test fails only at the stuck
+       cell, and the isolation marks its device. Erasure decoding then moves
+       the next single-bit error of the rank into that device, and a read
+       returns a wrong byte with OKAY.
+     - high
+     - Exactly one failing bit is a hard single-bit fault and marks nothing.
+       A device is marked only when it fails at two or more bits.
+     - Top-level tests ``iso_stuck_check_flip`` and
+       ``iso_pattern_stuck_cell``, recovery testbench.
+     - Pass
+   * - V12
+     - A known hard single-bit fault released its correction at once. A
+       multi-bit error of a dead device in the same beat gives the same
+       syndrome, so the read returned wrong data with OKAY.
+     - high
+     - The table of known hard faults and the release are removed. Every
+       corrected line of an unmarked rank waits for an isolation of its line.
+     - Top-level tests ``hard_bit_dead_alias`` and ``ecc_case_a``, write-queue
+       testbench.
+     - Pass
+   * - V13
+     - A line with one single-bit error in each of two beats gives type-2
+       records that name the device of the first failing beat.
+     - low
+     - The decoder names device 0 for an uncorrectable line.
+     - Top-level test ``ue_record_device``, ECC and PHY-interface
+       testbenches.
+     - Pass
+   * - V14
+     - An RMW read that returns a stored-poisoned line poisons its entry and
+       the signature is written back, but no stored-poison record is logged.
+     - low
+     - The write queue logs a stored-poison record with the WR of a poisoned
+       entry, through the merge buffer's second input.
+     - Top-level test ``rmw_poison_record``, write-queue testbench.
+     - Pass
+   * - V15
+     - After a reset of one cycle, ``a_row_issue_from_pick`` compares the
+       reset ``row_issue_r`` with a pick formed before the reset and fires.
+       Other assertions with ``$past`` had the same fault.
+     - low
+     - Every assertion whose past value can fall in a reset cycle also
+       requires reset to have been high there.
+     - Top-level test ``reset_one_cycle``.
+     - Pass
+   * - V16
+     - A WR issued just before a reset reaches the DRAM without its data, so
+       the DRAM stores whatever the PHY drives. The device model kept the old
+       line, so a test could rely on contents that a real DRAM does not keep.
+     - medium
+     - The device model stores random data for such a write, and the
+       reference model takes the line as undefined until its next full
+       write.
+     - Device-model self-test, top-level test ``reset_lost_write``.
+     - Pass
+   * - V17
+     - The synthesis document said that a neighbour spends at most 625 ps of
+       a path between units. Each unit may spend 2,440 ps at either end of
+       such a path, so the budgets of the two ends do not add up.
+     - medium
+     - None in the design. The documents and the known issues say that the
+       paths between units have no timing after layout.
+     - None
+     - Listed in the known issues
+   * - W1
+     - A dead device whose data in a line happens to be 0 and a transient
+       flip of another device in that line. Step 2 corrects the flip, the
+       pattern test marks the dead device, and the raw line written back
+       keeps the flip, which erasure decoding then moves into the marked
+       device.
+     - high
+     - When step 2 corrected a bit of another device, the corrected data is
+       written back, or the poison signature when an error in the failing
+       bits of the marked device in that beat gives the same syndrome (the
+       same raw line arises from stuck lanes that alias to that bit). The
+       same holds for a skipped result.
+     - Recovery testbench, top-level tests ``r7_alias_stuck_device`` and
+       ``mark_in_flight``.
+     - Pass
+   * - W2
+     - A reset during step 3 leaves pattern A in a line, and the rank is
+       marked later. Erasure decoding returns the pattern as corrected data
+       with OKAY.
+     - high
+     - None. Listed in the known issues.
+     - None
+     - Open
+   * - W3
+     - A cell found stuck by an earlier isolation, then another device of the
+       rank dies and is marked. Erasure decoding moves the stuck cell's error
+       into the marked device, and the line returns wrong data with OKAY.
+     - high
+     - None. A degraded rank has no detection left for a second fault, as
+       the specification states. Listed in the known issues.
+     - None
+     - Open
+   * - W4
+     - With the table of known hard faults gone, reads of lines with stuck
+       cells can keep an isolation running most of the time. Poison pairs of
+       a dead device in another rank then request no isolation, and that
+       device may stay unmarked while the reads go on.
+     - high
+     - None. Row E14 is reopened, and the case is listed in the known
+       issues.
+     - None
+     - Open
+   * - W5
+     - Reads of five lines with stuck cells keep the isolation queue full.
+       A refused read is read again at every isolation end and can be
+       refused every time.
+     - high
+     - None. Listed in the known issues with the refused reads.
+     - None
+     - Open
+   * - W6
+     - The drain bound counts one read for each RMW read, but an RMW read can
+       also be read again after its isolation, after an uncorrectable read,
+       and at every isolation end while refused. A request that returns
+       before the ranks are awake has no term for ``T_XS``.
+     - medium
+     - None. Listed in the known issues.
+     - None
+     - Open
+   * - W7
+     - In a drain a held host read could count as work that wakes a rank in
+       self-refresh, so the rank would go through SRX and SRE without end.
+     - medium
+     - Only a queued write or RMW read, an isolation, a neighbor refresh or a
+       sweep of the rank wakes it in a drain.
+     - Top-level test ``adr_request_again``.
+     - Pass
+   * - W8
+     - A rank re-enters self-refresh with no refresh since its SRX. Earlier
+       DDR generations ask for one refresh between exit and re-entry.
+     - medium
+     - None. The rule was not checked against the DDR5 standard, and the
+       device model does not check it. Listed in the known issues.
+     - None
+     - Open
+   * - W9
+     - The request falls while one subchannel is in self-refresh and the
+       other idle. The idle one sends PDE, and a reset then leaves ranks in
+       power-down and in self-refresh, a state neither start mode describes.
+     - medium
+     - No PDE from the rise of the request until acceptance resumes.
+     - Top-level test ``adr_request_again``.
+     - Pass
+   * - W10
+     - Two stuck check bits of device 4 mark it. Device 4's block is the
+       identity, so a later single-bit data error anywhere in the rank is
+       returned wrong with OKAY.
+     - medium
+     - None. Two or more failing bits of one device are taken as a failed
+       device, and a degraded rank has no detection left. Listed in the
+       known issues.
+     - None
+     - Open
+   * - W11
+     - A stuck cell and a transient flip in one line give the poison
+       signature, although a decoder that took the stuck cell as an erasure
+       could correct the line.
+     - medium
+     - None. The line verdict treats single-bit errors in two beats as
+       uncorrectable, and the line returns poison, never wrong data.
+     - ``iso_stuck_check_flip``
+     - Open
+   * - W12
+     - The microarchitecture, the test plan and rows D2 and E14 still
+       described the removed table.
+     - medium
+     - Updated with the change.
+     - None
+     - Done
+   * - W13
+     - A device dies between the end of an isolation and the verified
+       re-read, and its error aliases to one bit. The re-read releases the
+       wrong correction.
+     - low
+     - None. Listed in the known issues.
+     - None
+     - Open
+   * - W14
+     - The cost of a read of a stuck line, the meaning of the hard-fault
+       count and the order of records were not given.
+     - low
+     - The specification gives them (Provisional corrections, Isolation).
+     - ``iso_stuck_check_flip``, ``hard_bit_dead_alias``
+     - Pass

@@ -46,13 +46,19 @@ self-refresh.
 
 ## Release
 
-This is release 1.0, tagged `v1.0`. Its RTL is that of commit e0661b0, and
-the commits between it and the tag change tests, scripts and documents only
-(`git diff e0661b0 v1.0 -- rtl` is empty). Every feature of the requirements
-is in the RTL, wired into `qz_dmc` and tested at the top level, and no known
-data corruption or hang remains. The figures under Measured results were
-taken on that RTL unless a row names another state, and the targets that
-are still missed stand in the Known issues list.
+Release 1.0 was made at commit 95f075f, with the RTL of commit e0661b0. The
+RTL here mends faults found in that release: an ADR request that returns a
+few cycles after it fell could raise `o_adr_done` with a rank out of
+self-refresh or hang the drain, a stuck cell with a transient flip in one
+line marked a device, a correction that matched a known hard single-bit
+fault was released although a dead device can give the same syndrome, the
+device field of uncorrectable records, a missing stored-poison record and
+assertions that fired after a reset of one cycle. The design review table
+gives each fault with its fix and test (rows V9 to V17) and the review of the
+fixes (rows W1 to W14). Every feature of the requirements is in the RTL,
+wired into `qz_dmc` and tested at the top level. The data corruption cases
+that the review of the fixes found and that remain open stand in the Known
+issues list, with every missed target.
 
 The interface specification is in `doc/interface.rst`, the units and the
 signals between them in `doc/microarchitecture.rst`, the design review table
@@ -76,14 +82,14 @@ flow `dv/mutants/README.rst`, and synthesis and layout are described in
 | Every DRAM timing as a register, checked in DRAM clocks by the device model, and an enable refused while `T_WTR_S`, `T_WTR_L` or `T_WR` is too short for `T_WL` | every top-level test, `timing_floor_wtr`, `random_timing` |
 | All-bank and same-bank refresh with postponement, forced refresh that reserves its banks, and pull-in only on a truly idle rank | scheduler testbench, `r3_refresh_samebank`, `r3_refresh_allbank`, `startup_refresh` |
 | SECDED encode and two-stage decode, retry of uncorrectable reads, poison on RRESP and RUSER, stored poison as a signature codeword | ECC testbench, parity-check matrix proof, `ecc_*` |
-| Recovery engine: provisional corrections held until their line is verified, isolation with line block, wait for issued writes, pattern test, device marking by hardware, hard single-bit faults logged and remembered, reads that wait for an isolation and read again at the end of their own line's isolation, a mark of their rank, or any end once refused | recovery testbench, `r7_alias_stuck_device`, `iso_write_race`, `ecc_case_a`, `dead_device_random`, `two_failing_lines`, `ecc_single_bit`, `iso_queue_full`, `iso_reflip`, `verified_rewait`, host ordering model |
+| Recovery engine: provisional corrections held until their line is verified, isolation with line block, wait for issued writes, pattern test, device marking by hardware only for two or more failing bits of one device, hard single-bit faults logged, reads that wait for an isolation and read again at the end of their own line's isolation, a mark of their rank, or any end once refused | recovery testbench, `r7_alias_stuck_device`, `iso_write_race`, `ecc_case_a`, `dead_device_random`, `two_failing_lines`, `ecc_single_bit`, `iso_queue_full`, `iso_reflip`, `verified_rewait`, host ordering model, `iso_stuck_check_flip`, `iso_pattern_stuck_cell`, `hard_bit_dead_alias`, `ue_record_device`, `rmw_poison_record` |
 | Erasure decoding of a marked rank, marks by software or hardware taking effect for reads in flight, partial writes merged over erasure-corrected bytes | `mark_in_flight`, `partial_write_marked_rank`, `ecc_stuck_lane_mark` |
 | Patrol scrub over the whole capacity, with corrections and poison written by isolations only | scrub testbench, `scrub_corrects`, `scrub_host_race`, `scrub_finds_dead_device`, `scrub_poison` |
 | Row-hammer tracker: count-min table in single-port RAMs, recent-aggressor table, neighbor refresh through the remap table, overflow sweep | tracker testbench, `rh_*` tests, checked by the device model's victim counts |
-| ADR drain: acceptance stops, every accepted write drains with its RMW read, isolations and neighbor refreshes finish, PREab and SRE, done; resume after power loss | `adr_*` tests, host ordering model, `adr_during_sweep` (outside CI) |
+| ADR drain: acceptance stops, every accepted write drains with its RMW read, isolations and neighbor refreshes finish, PREab and SRE, done; resume after power loss | `adr_*` tests (`adr_request_again` for a request that returns before the ranks are awake), host ordering model, `adr_during_sweep` (outside CI) |
 | Idle power-down per rank with PDE and PDX, each rank woken only by its own work | scheduler testbench, `power_down`, `power_down_per_rank` |
 | Registers, error log with 12 record types, event counters and interrupts, all reached through the C header | `registers`, `registers_fields`, `idle_status`, the ECC and recovery tests |
-| Reset in mid-traffic, in each controller state, and an access in the first cycle after it | `reset_mid_traffic`, `reset_states`, `start_first_cycle` |
+| Reset in mid-traffic, in each controller state, and an access in the first cycle after it | `reset_mid_traffic`, `reset_states`, `reset_one_cycle`, `reset_lost_write`, `start_first_cycle` |
 | Full-feature random traffic with errors, a device death, neighbor refreshes, scrub, power-down, ADR cycles with resume and resets | `random_all` |
 
 ## Running the tests
@@ -165,7 +171,7 @@ which all ten jobs passed.
 
 | Property | Unit | Proof | Time |
 |---|---|---|---|
-| Acceptance is stopped while the ADR request is high, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 1 s |
+| Acceptance is stopped while the ADR request is high, in the drain and while any rank is in self-refresh or within `T_XS` of its SRX, `o_adr_done` after a drain needs every rank settled in self-refresh in the cycle before, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 1 s |
 | The refresh debt, counted at the ports from enable (a REFsb counts a quarter interval), never exceeds `REF.POSTPONE + 1` intervals | `qz_refresh` | Bounded, 72 cycles, `T_REFI` 31 to 33 (the specification's lower limit on `T_REFI` with every timing at the two-cycle floor is 30), postponement and pull-in up to 1, the harness's bank table and mask following the row issue register | 66 s |
 | No command breaks a programmed bank or rank timing of the timing table (an observer of the commands in the order the PHY sees them, `o_row_issue` and a register of `o_col_issue`, that also models auto-precharge, power-down and self-refresh), and no row and column command collide in one cycle | `qz_sched` | Bounded, 12 cycles, 1 rank, a fixed scaled timing set, requests to 4 banks on 2 rows | 37 s |
 | A watched request of the read queue (`progress`) or of the write queue (`progress_wq`) gets its column command within the progress bound of the specification with no request served ahead of it, 48 counted cycles from its arrival at this timing set (see Progress of the livelock fix) | `qz_sched` | Bounded, 56 cycles, 1 rank, 2 banks with 2 rows, `T_RCD` 5 above `T_RAS` 2 | 105 s and 93 s |
@@ -271,22 +277,22 @@ two long simulations. Only documents changed after that commit.
 | Sequential 64-byte reads, data-bus efficiency | 90% | 100.0% | 97.3% | `make test` (`perf_seq_read`) |
 | Random reads across all banks, data-bus efficiency | 60% | 95.3% | 94.6% | `make test` (`perf_rand_read`) |
 | Read latency of an idle controller, AR handshake to the first R beat and to RLAST, PHY read latency 8 | 20 + 8 and 20 + 8 (large), 20 + 8 and 21 + 8 (small) cycles, as before the row issue register | 28 and 28 cycles | 28 and 29 cycles | `make test` (`read_latency_idle`) |
-| ADR drain of full write queues, random banks: measured against the bound | within the bound | 229 of 24,663 cycles | 302 of 17,671 cycles | `make test` (`adr_full_queue`) |
-| ADR drain of full write queues, one bank per subchannel | within the bound | 2,586 of 24,663 cycles | 2,656 of 17,671 cycles | `make test` (`adr_full_queue`) |
+| ADR drain of full write queues, random banks: measured against the bound | within the bound | 279 of 24,663 cycles | 302 of 17,671 cycles | `make test` (`adr_full_queue`) |
+| ADR drain of full write queues, one bank per subchannel | within the bound | 2,564 of 24,663 cycles | 2,565 of 17,671 cycles | `make test` (`adr_full_queue`) |
 | ADR drain bound at the reference timing set, no sweep pending and every sweep pending | | 54,502 and 95,928,218 cycles | 44,296 and 42,928,414 cycles | `make test` (`test-model`) |
-| ADR drain with one sweep running and one waiting | within the bound | 2,401,503 of 3,011,953 cycles | 2,395,119 of 2,689,968 cycles | `make adr-during-sweep` |
+| ADR drain with one sweep running and one waiting, release RTL | within the bound | 2,401,503 of 3,011,953 cycles | 2,395,119 of 2,689,968 cycles | `make adr-during-sweep` (not run on the current RTL) |
 | Neighbor-refresh cost, random traffic at the default threshold | 3% at most | 0.000% (0 refreshes in 25,000 cycles) | 0.000% | `make test` (`perf_rh_cost`) |
-| Neighbor-refresh cost over whole `RH_WINDOW`s (10,240,000 cycles each), random traffic at the default threshold | 3% at most | 0.000%, no mitigation pair in 10,250,000 cycles, one whole window (the run was stopped there, see Known issues) | 0.000%, no mitigation pair in two whole windows (20,480,000 cycles), data bus 81.2% busy | `make perf-rh`, `make perf-rh LONG_BUILD=small` |
+| Neighbor-refresh cost over whole `RH_WINDOW`s (10,240,000 cycles each), random traffic at the default threshold, release RTL | 3% at most | 0.000%, no mitigation pair in 10,250,000 cycles, one whole window (the run was stopped there, see Known issues) | 0.000%, no mitigation pair in two whole windows (20,480,000 cycles), data bus 81.2% busy | `make perf-rh`, `make perf-rh LONG_BUILD=small` (not run on the current RTL) |
 | First 5,000 cycles after enable with writes queued, data-bus efficiency from running | no pull-in while work waits | 67.7%, no pull-in | 80.5%, no pull-in | `make test` (`startup_refresh`) |
 | Top-level test runs | all pass | 180 passed, 0 failed on the simulator's harness and 182 passed, 0 failed on the Verilator harness (both builds); `make test` 374 passed, 0 failed | | `make test` (`test-top`, `test-top-verilator`) |
 | Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,102), 99.1% of branches (1,269 of 1,280), 92 of 92 cover points | | `make coverage` |
 | Formal proofs | all pass | 10 of 10 jobs passed (one full proof, nine bounded) | | `make formal` |
 | Mutant rows | every row killed, proved equivalent or waived | 61 of 61 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
-| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +100.7 ps, 693,016 cells | +100.0 ps, 291,877 cells | `make synth-large`, `make synth-small` |
-| Same runs, synthesis estimate with layout effects | 0 ps or more | +41 ps | +9 ps | `make synth-large`, `make synth-small` |
-| Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets but `qz_subch` (-76.6 ps, see Known issues): `qz_sched` +87.9 ps, `qz_rq` +98.4 ps, `qz_wq` +127.0 ps, `qz_rh` +13.0 ps, `qz_fe` +22.1 ps, the others as in `syn/README.rst` | | `make synth-units`, `make synth-unit UNIT=...` |
-| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 16 of 16 units pass at the release RTL: the front end, reorder buffer, AXI units, read and write queues, scheduler, tracker, recovery engine, scrubber, PHY interface, ECC encoder and decoder, registers, ADR and log merge. `qz_subch` at one subchannel and one rank also passes (+344.1 ps setup at WC, +12.3 ps hold at BC, 336,028 cells). Figures in `syn/README.rst` | | `make pnr-unit UNIT=...` (one unit at a time; `make pnr-units` runs them all and was not run as one command) |
-| Gate-level runs of the small build's netlist, release RTL | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make gate-test`, `make gate-reset` |
+| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +163.4 ps, 681,627 cells | -322.1 ps, 288,265 cells (see Known issues) | `make synth-large`, `make synth-small` |
+| Same runs, synthesis estimate with layout effects | 0 ps or more | +79 ps | +42 ps | `make synth-large`, `make synth-small` |
+| Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets but `qz_subch` (-188.2 ps) and `qz_sched` (-43.7 ps, a path from port to port), see Known issues: `qz_rq` +149.4 ps, `qz_wq` +195.0 ps, `qz_recovery` +557.7 ps, `qz_rh` +13.0 ps and `qz_fe` +22.1 ps (release RTL, unchanged), the others as in `syn/README.rst` | | `make synth-unit UNIT=...` (changed units), `make synth-units` (release RTL) |
+| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 16 of 16 units pass: the nine units whose logic changed (ADR, log merge, ECC decoder, scrubber, recovery engine, PHY interface, read queue, scheduler, write queue) at the current RTL, the front end, reorder buffer, AXI units, tracker, ECC encoder and registers at the release RTL, whose files are unchanged but for assertions and unused package types. `qz_subch` at one subchannel and one rank also passes at the current RTL (+391.5 ps setup at WC, +14.2 ps hold at BC, 319,871 cells). Figures in `syn/README.rst` | | `make pnr-unit UNIT=...` (one unit at a time; `make pnr-units` runs them all and was not run as one command) |
+| Gate-level runs of the small build's netlist, current RTL | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make gate-test`, `make gate-reset` |
 | Protocol models (not RTL) | all pass | 11 passed, 0 failed | | `make model` |
 
 The performance tests use the reference timing set (the reset values of the
@@ -303,15 +309,21 @@ million cycles.
 
 | Item | Reason |
 |---|---|
-| Timing at 320 MHz, `qz_subch` alone | Both builds meet 3.125 ns with ideal clocks (+100.7 ps large, +100.0 ps small) and so does every unit synthesized alone but `qz_subch`, which misses by 76.6 ps (`make synth-unit UNIT=qz_subch`) from the bank table's registered column command (`u_sched.u_bank_timing.col_prev_r`) through the write queue's pick to its age matrix (`u_wq.u_pick.u_age.older_r`, 30 cells). Its layout estimate meets by 25 ps, and the same path meets in the large build, which holds two of the unit. It met by 60.6 ps before the ACT mask per rank and was not worked on again. `qz_rh` (+13.0 ps) and `qz_fe` (+22.1 ps) meet with little to spare. `syn/README.rst` lists the paths. |
+| Timing at 320 MHz with ideal clocks: the small build, `qz_subch` and `qz_sched` alone | At the current RTL (commit 15b90e0) the large build meets 3.125 ns with ideal clocks by 163.4 ps (`make synth-large`), but the small build misses by 322.1 ps (`make synth-small`), on the reorder buffer's paths from its candidate register to itself and to its round-robin mask (`u_fe.u_rob.cand_r`, 58 cells), whose RTL is unchanged since the release, where the small build met by 100.0 ps. Its synthesis estimate with layout effects meets by 42 ps. `qz_subch` alone misses by 188.2 ps (`make synth-unit UNIT=qz_subch`; -76.6 ps at the release), from its drain input to the write queue's RMW candidate (`i_drain` to `u_wq.u_pick.u_rmw_cand.addr_r`, 35 cells), a path that starts at a register of `qz_adr` in the whole design. `qz_sched` alone misses by 43.7 ps on a path from an input port to an output port (`i_scrub_col` to `o_rd_row_take`), which its layout meets. No RTL change was tried for these paths. `syn/README.rst` lists them. |
 | Neighbor-refresh cost of the large build over two windows | `make perf-rh` on the large build runs at about 2,850 cycles per second and takes about two hours for its two windows. On the release RTL it was stopped after 10,250,000 cycles, one whole window, with no mitigation pair. Both windows of the large build ran on the RTL of commit fc314a8, before the row issue register, with no mitigation pair (0.000%, data bus 77.2% busy). The small build ran both windows on the release RTL. |
 | ADR drain with every sweep pending | The specification lets a drain finish every running or pending overflow sweep. At the reference timing set the reference model's worst-case drain bound is 54,502 cycles with no sweep pending and 95,928,218 cycles (about 300 ms at 320 MHz) with every sweep pending on the large build (44,296 and 42,928,414 cycles on the small build), which can outlast a platform's hold-up time. `make adr-during-sweep`, with one sweep running and one waiting, measured 2,401,503 cycles against its bound of 3,011,953 on the large build. The drain is not shortened. |
+| Data corruption: a pattern left by a reset, then a mark | A reset during step 3 of an isolation leaves pattern A in the line. The pattern reads as uncorrectable under normal decoding, but once a device of the rank is marked, erasure decoding returns it as corrected data with OKAY (design review W2). Not mended. |
+| Data corruption: a second fault in a degraded rank | A degraded rank has no detection left for a second fault, as the specification states. A cell found stuck by an earlier isolation, or a transient flip, in a rank whose other device is marked later is moved into the marked device and returned wrong with OKAY (W3). Two stuck cells of one device in one line mark that device, after which every later single-bit error of the rank is handled this way (W10). Not mended. |
+| Lines with stuck cells cost an isolation on every corrected read | No table of known hard faults releases a correction, so every corrected read of a line whose stuck cell differs from its data waits for an isolation (five DRAM reads). Reads of a few such lines can keep the isolation queue full. A refused read is read again at every isolation end and has no bound on its refusals (W5), and poison pairs of a dead device in another rank request no isolation while one runs, so that device can stay unmarked while such reads go on (W4, row E14 reopened). |
+| Drain bound without re-reads | The reference model's drain bound counts one read per RMW read. The verified read after an isolation, the second read of an uncorrectable pair, the reads of a refused request and the `T_XS` of a request that returns before the ranks are awake are not counted (W6). No test has exceeded the bound. |
+| Refresh between SRX and SRE | A rank that leaves self-refresh in an ADR gap and is drained again gets SRE with no refresh after its SRX. Earlier DDR generations ask for one refresh there. The rule was not checked against the DDR5 standard, and the device model does not check it (W8). |
+| Verified read of a line whose device dies in between | A device that dies between the end of an isolation and the verified read, with an error that aliases to one bit, is released as a correction (W13). |
 | Refused reads in a burst of corrections | A read whose isolation request finds the isolation queue (four entries) full is read again at every isolation end of its subchannel, as the specification says. A burst of more corrected lines than the queue holds therefore still costs about one re-read per refused read and isolation. `iso_queue_full` checks that such reads end with their data, not their count. |
 | Progress bound in formal | The proof tasks `progress` and `progress_wq` cover the bound for one watched request with none served ahead of it, at a small timing set (48 counted cycles, depth 56). The specification's bound at full queue depths is at least about 2,000 counted cycles at any timing set, beyond a bounded proof, so it is checked in simulation only (`a_bank_progress`), and an inductive proof was not tried. |
 | Reviews after the RTL | The per-rank PHY idle of power-down and the pull-in rule that waits for the rank's own queued requests were reviewed after their RTL (rows P1 to P3), not before it. |
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
 | Repeated logic | The checker of the front-end FIFO keeps a plain queue whose pointer steps repeat those of the FIFO's storage, so that it stays independent of what it checks. The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
 | CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 30.6 minutes of wall time on a shared 8-core machine that also ran two long simulations, just past the half hour that CI aims at. It uses about two and a half hours of processor time, so a 2-core machine would take over an hour. The run needs about 3 GB of disk. |
-| Netlists after layout not simulated | The equivalence checker proved the routed netlist of every laid-out unit equal to its RTL at the release RTL (`make pnr-unit`), and the gate-level runs (`make gate-test`, `make gate-reset`) passed on the small build's synthesized netlist. The large build's netlist and the netlists after layout were not simulated, and no DRC or LVS beyond the router's own checks was run. |
+| Netlists after layout not simulated | The equivalence checker proved the routed netlist of every laid-out unit equal to its RTL (`make pnr-unit`), and the gate-level runs (`make gate-test`, `make gate-reset`) passed on the small build's synthesized netlist of the current RTL. The large build's netlist and the netlists after layout were not simulated, and no DRC or LVS beyond the router's own checks was run. |
 | Layout of the whole design | Every unit that `qz_subch` and `qz_dmc` instantiate with logic of its own was laid out alone, and `qz_subch` at one subchannel and one rank (its queue depths are fixed in the package). `qz_subch` with two ranks and the whole design, each far over 40,000 cells, were not laid out as one block, so the paths between units have no timing after layout. The SDC gives every port of a unit 625 ps, so an output and the input that it feeds may together take 4,880 ps of the 3,125 ps cycle, and no unit's sign-off covers the wire between them. These paths are timed only by synthesis of the whole builds with ideal clocks (`make synth`), and the paths between the subchannel's units by the layout of `qz_subch` at one subchannel and one rank. Every layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN`), because the detailed route pushed paths that were just clear after global route below zero, and the checks still test against 0 ps. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
 | RAM assertions from an unknown start | The assertions of the RAM wrappers and models have no reset condition, so in a four-state run from X they fire in the first reset cycle. `make gate-reset` turns the design's assertions off until reset ends. |
