@@ -165,20 +165,20 @@ assertion that runs in simulation. The checkers are bound to their units by
 recovery and scheduler testbenches, so every test checks them too. A proof
 harness (`fv_*.sv`) drives each unit at its ports with the assumptions given
 below, and a trace it finds can be read from `build/formal/<job>/engine_0`.
-The times in the table are from one run of `make formal FORMAL_JOBS=2` on a
-shared 8-core machine, with the registered row issue in the scheduler, in
-which all ten jobs passed.
+The times in the table are from one run of `make formal FORMAL_JOBS=2` on the
+RTL of commit 15b90e0, on a shared 8-core machine that also ran layouts and
+simulations, in which all ten jobs passed.
 
 | Property | Unit | Proof | Time |
 |---|---|---|---|
-| Acceptance is stopped while the ADR request is high, in the drain and while any rank is in self-refresh or within `T_XS` of its SRX, `o_adr_done` after a drain needs every rank settled in self-refresh in the cycle before, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 1 s |
-| The refresh debt, counted at the ports from enable (a REFsb counts a quarter interval), never exceeds `REF.POSTPONE + 1` intervals | `qz_refresh` | Bounded, 72 cycles, `T_REFI` 31 to 33 (the specification's lower limit on `T_REFI` with every timing at the two-cycle floor is 30), postponement and pull-in up to 1, the harness's bank table and mask following the row issue register | 66 s |
-| No command breaks a programmed bank or rank timing of the timing table (an observer of the commands in the order the PHY sees them, `o_row_issue` and a register of `o_col_issue`, that also models auto-precharge, power-down and self-refresh), and no row and column command collide in one cycle | `qz_sched` | Bounded, 12 cycles, 1 rank, a fixed scaled timing set, requests to 4 banks on 2 rows | 37 s |
-| A watched request of the read queue (`progress`) or of the write queue (`progress_wq`) gets its column command within the progress bound of the specification with no request served ahead of it, 48 counted cycles from its arrival at this timing set (see Progress of the livelock fix) | `qz_sched` | Bounded, 56 cycles, 1 rank, 2 banks with 2 rows, `T_RCD` 5 above `T_RAS` 2 | 105 s and 93 s |
-| A line is written once for all lines merged into it, write data follows its take by 2 cycles with the last accepted value of the tracked byte, a WR goes to the open row, an unwritten line is found by a lookup and keeps the queue busy, and a slot with an RMW read out keeps its line and gets no second RMW read | `qz_wq` | Bounded, 8 cycles, one free tracked line and byte, lines to 2 columns of 4 banks on 2 rows, clean RMW data, no forward and no isolation | 92 s |
-| Lines of one ID leave in request order, none lost, duplicated or reordered, DECERR lines included | `qz_rob` | Bounded, 12 cycles, 2 subchannels, 4 IDs, one free tracked ID with up to 4 lines out | 29 s |
-| B responses follow AW order, none without an outstanding write or before the last W beat of its write, and a B is held until its handshake | `qz_axi_wr` | Bounded, 10 cycles, 256-bit data, 4 IDs, up to 3 writes out, bursts of 1 to 4 full beats | 24 s |
-| Isolations start in request order, end only while running, take at most one new line per cycle, and drop only scrub lines in drain or lines beyond a full queue; the line block is on the running line and low in the release cycle, covers every column command of the engine, and one device mark at most is set per isolation | `qz_recovery` | Bounded, 10 cycles, drain low, requests to 4 lines, every bank open, `T_WL` 1, zero read data so that the data path folds away | 6 s |
+| Acceptance is stopped while the ADR request is high, in the drain and while any rank is in self-refresh or within `T_XS` of its SRX, `o_adr_done` after a drain needs every rank settled in self-refresh in the cycle before, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 2 s |
+| The refresh debt, counted at the ports from enable (a REFsb counts a quarter interval), never exceeds `REF.POSTPONE + 1` intervals | `qz_refresh` | Bounded, 72 cycles, `T_REFI` 31 to 33 (the specification's lower limit on `T_REFI` with every timing at the two-cycle floor is 30), postponement and pull-in up to 1, the harness's bank table and mask following the row issue register | 142 s |
+| No command breaks a programmed bank or rank timing of the timing table (an observer of the commands in the order the PHY sees them, `o_row_issue` and a register of `o_col_issue`, that also models auto-precharge, power-down and self-refresh), and no row and column command collide in one cycle | `qz_sched` | Bounded, 12 cycles, 1 rank, a fixed scaled timing set, requests to 4 banks on 2 rows | 86 s |
+| A watched request of the read queue (`progress`) or of the write queue (`progress_wq`) gets its column command within the progress bound of the specification with no request served ahead of it, 48 counted cycles from its arrival at this timing set (see Progress of the livelock fix) | `qz_sched` | Bounded, 56 cycles, 1 rank, 2 banks with 2 rows, `T_RCD` 5 above `T_RAS` 2 | 194 s and 164 s |
+| A line is written once for all lines merged into it, write data follows its take by 2 cycles with the last accepted value of the tracked byte, a WR goes to the open row, an unwritten line is found by a lookup and keeps the queue busy, and a slot with an RMW read out keeps its line and gets no second RMW read | `qz_wq` | Bounded, 8 cycles, one free tracked line and byte, lines to 2 columns of 4 banks on 2 rows, clean RMW data, no forward and no isolation | 200 s |
+| Lines of one ID leave in request order, none lost, duplicated or reordered, DECERR lines included | `qz_rob` | Bounded, 12 cycles, 2 subchannels, 4 IDs, one free tracked ID with up to 4 lines out | 61 s |
+| B responses follow AW order, none without an outstanding write or before the last W beat of its write, and a B is held until its handshake | `qz_axi_wr` | Bounded, 10 cycles, 256-bit data, 4 IDs, up to 3 writes out, bursts of 1 to 4 full beats | 14 s |
+| Isolations start in request order, end only while running, take at most one new line per cycle, and drop only scrub lines in drain or lines beyond a full queue; the line block is on the running line and low in the release cycle, covers every column command of the engine, and one device mark at most is set per isolation | `qz_recovery` | Bounded, 10 cycles, drain low, requests to 4 lines, every bank open, `T_WL` 1, zero read data so that the data path folds away | 19 s |
 
 With the checkers bound, `make test-wq` ended with `4015304 passed, 0
 failed`, `make test-sched` with `22 passed, 0 failed` and `make
@@ -265,12 +265,15 @@ top-level test.
 
 ## Measured results
 
-The figures were measured on the release RTL (commit e0661b0) unless a row
-names another state. The rows of `make test`, `make coverage`, `make formal`
-and `make mutants` come from one run of `.ci/run` on a clean clone of commit
-4394c42 (the release RTL, with the tests of the release) with an empty home
-folder, which passed in 30.6 minutes on a shared 8-core machine that also ran
-two long simulations. Only documents changed after that commit.
+Each row names the RTL it was measured on. The current RTL is that of
+commit 15b90e0: the performance rows come from the top-level tests of
+`make test` run on it with the Verilator harness, and the synthesis,
+layout, gate-level and formal rows from the runs named in the row. The rows
+of the top-level test counts, coverage and mutants come from one run of
+`.ci/run` on a clean clone of commit 4394c42 (the release RTL, with the
+tests of the release) with an empty home folder, which passed in 30.6
+minutes on a shared 8-core machine, and were not measured again as a whole
+on the current RTL.
 
 | Figure | Target | Large build | Small build | Make target |
 |---|---|---|---|---|
@@ -284,10 +287,10 @@ two long simulations. Only documents changed after that commit.
 | Neighbor-refresh cost, random traffic at the default threshold | 3% at most | 0.000% (0 refreshes in 25,000 cycles) | 0.000% | `make test` (`perf_rh_cost`) |
 | Neighbor-refresh cost over whole `RH_WINDOW`s (10,240,000 cycles each), random traffic at the default threshold, release RTL | 3% at most | 0.000%, no mitigation pair in 10,250,000 cycles, one whole window (the run was stopped there, see Known issues) | 0.000%, no mitigation pair in two whole windows (20,480,000 cycles), data bus 81.2% busy | `make perf-rh`, `make perf-rh LONG_BUILD=small` (not run on the current RTL) |
 | First 5,000 cycles after enable with writes queued, data-bus efficiency from running | no pull-in while work waits | 67.7%, no pull-in | 80.5%, no pull-in | `make test` (`startup_refresh`) |
-| Top-level test runs | all pass | 180 passed, 0 failed on the simulator's harness and 182 passed, 0 failed on the Verilator harness (both builds); `make test` 374 passed, 0 failed | | `make test` (`test-top`, `test-top-verilator`) |
-| Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,102), 99.1% of branches (1,269 of 1,280), 92 of 92 cover points | | `make coverage` |
-| Formal proofs | all pass | 10 of 10 jobs passed (one full proof, nine bounded) | | `make formal` |
-| Mutant rows | every row killed, proved equivalent or waived | 61 of 61 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
+| Top-level test runs, release RTL | all pass | 180 passed, 0 failed on the simulator's harness and 182 passed, 0 failed on the Verilator harness (both builds); `make test` 374 passed, 0 failed | | `make test` (`test-top`, `test-top-verilator`) |
+| Line and branch coverage of the RTL, cover points, release RTL | 90%, 90%, every point | 100.0% of lines (2,102), 99.1% of branches (1,269 of 1,280), 92 of 92 cover points | | `make coverage` |
+| Formal proofs | all pass | 10 of 10 jobs passed (one full proof, nine bounded) at the current RTL | | `make formal` |
+| Mutant rows, release RTL | every row killed, proved equivalent or waived | 61 of 61 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
 | Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +163.4 ps, 681,627 cells | -322.1 ps, 288,265 cells (see Known issues) | `make synth-large`, `make synth-small` |
 | Same runs, synthesis estimate with layout effects | 0 ps or more | +79 ps | +42 ps | `make synth-large`, `make synth-small` |
 | Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets but `qz_subch` (-188.2 ps) and `qz_sched` (-43.7 ps, a path from port to port), see Known issues: `qz_rq` +149.4 ps, `qz_wq` +195.0 ps, `qz_recovery` +557.7 ps, `qz_rh` +13.0 ps and `qz_fe` +22.1 ps (release RTL, unchanged), the others as in `syn/README.rst` | | `make synth-unit UNIT=...` (changed units), `make synth-units` (release RTL) |
