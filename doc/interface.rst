@@ -1075,7 +1075,8 @@ of line ``L`` in rank ``r`` runs in this order:
    do the same with its complement. Pattern A has data 0 and check byte 0x03
    in every beat. Both patterns have a nonzero even-weight syndrome in every
    beat (``make test`` checks this against ``H``), so a line left with a
-   pattern by a reset reads as uncorrectable, never as data. Every bit is
+   pattern by a reset reads as uncorrectable while its rank has no marked
+   device, and as data once a device of the rank is marked. Every bit is
    written once as 0 and once as 1. A bit fails when it differs from the
    pattern in either read-back, and a device fails when any bit of its lanes
    in any of the 16 beats fails.
@@ -1139,9 +1140,10 @@ order isolation start, hard single-bit fault, stored poison (or scrub poison)
 if it writes the poison signature, and isolation result. A step 2 verdict of stored poison counts as clean,
 because the line already reads as poison, so nothing is written.
 
-A reset stops an isolation at once. The line then holds the pattern of step
-3, or the data of the step it had reached, and its waiting reads are lost with
-the rest of the queues. An ADR lets a running isolation and the queued ones finish
+A reset stops an isolation at once. The line is then undefined, as is a line
+whose WR data a reset cut off (see `Reset, enable and start-up`_). It holds
+the pattern of step 3 or the data of the step it had reached, and its
+waiting reads are lost with the rest of the queues. An ADR lets a running isolation and the queued ones finish
 before the drain ends. A scrub request that arrives during the drain is
 dropped, because no scrub read starts in the drain.
 
