@@ -985,13 +985,12 @@ Retry and poison
 ~~~~~~~~~~~~~~~~
 
 A host read whose line is uncorrectable is read once more. If the second read
-is also uncorrectable and no isolation runs in its subchannel, the line is
-returned with poison and an isolation of the line is requested. If an
-isolation runs, the read waits for it to end and reads again, as in
-`Waiting reads`_. A read waits in this way at most twice, and its third
-uncorrectable pair returns poison. A pair that returns poison requests an
-isolation only when no isolation runs in its subchannel, so a third pair
-requests none while one runs.
+is also uncorrectable (an uncorrectable pair), an isolation of the line is
+requested in every case. If no isolation runs or is queued in its
+subchannel, the line is returned with poison. Otherwise the read waits and
+reads again, as in `Waiting reads`_, so that a mark set by its own isolation
+or by one ahead of it can still recover the data. A read waits in this way
+at most twice, and its third uncorrectable pair returns poison.
 
 An RMW read whose line is uncorrectable twice requests an isolation and waits
 for it. An RMW read that returns a stored-poisoned line makes its entry
@@ -1008,14 +1007,25 @@ Provisional corrections
 A corrected line in a rank without a marked device is provisional, because a
 multi-bit error inside one device can alias to the single-bit syndrome of
 another device. Its data is not released. The read requests an isolation of
-its line, waits for it, and reads again. A corrected line is released when
-its rank has a marked device (erasure decoding), or when an isolation of
-that very line has ended since the read started waiting. A host read, an RMW
-read and a scrub read follow the same rule. A hard single-bit fault found by
-an earlier isolation does not release a correction, because a multi-bit
-error of another device can give the same syndrome in the same beat. Every
-corrected read of a line whose stuck bit differs from its data therefore
-costs an isolation. A host read of such a line, in a rank without a mark and
+its line, waits for it, and reads again. A corrected line is released in two
+cases only:
+
+* Its rank has a marked device (erasure decoding).
+* An isolation of that very line has ended since the read started waiting
+  with result hard single-bit fault, and the read corrected exactly that bit
+  (the same beat and the same column of ``H``).
+
+Every other correction is new, also that of a read which follows an
+isolation of its line, and the read requests an isolation and waits again. A
+stuck cell gives the same bit in every read, and an error of another device
+in that beat would change the syndrome, so only the correction that the
+isolation found is released. A host read, an RMW read and a scrub read
+follow the same rule. A hard single-bit fault found by an earlier isolation,
+before the read started waiting, does not release a correction, because a
+multi-bit error of another device can give the same syndrome in the same
+beat while the stuck cell happens to hold its written value. Every corrected
+read of a line whose stuck bit differs from its data therefore costs an
+isolation. A host read of such a line, in a rank without a mark and
 with no other isolation in its subchannel, is read from DRAM five times (the
 first read and the verified read of the read queue, the step 2 read and the
 two pattern reads), and ``CE_COUNT`` grows by 3, because the verified read is
@@ -1028,23 +1038,29 @@ A read that waits for an isolation keeps its read-queue or write-queue entry
 and its tag. It is issued again as a new first read when one of these events
 happens in its subchannel:
 
-* The isolation of its own line ends. The read is then marked verified, and a
-  corrected verdict of a verified read is released.
+* The isolation of its own line ends. The read is then marked verified. A
+  verified read that is clean is released. A verified read that is corrected
+  is released only at the hard single-bit fault of that isolation (see
+  `Provisional corrections`_), and waits again otherwise.
 * An isolation sets a device mark in its rank. The read that follows is
   erasure-decoded.
-* Any isolation ends, when the read's isolation request was refused, or when
-  the read sent no request because it waits after an uncorrectable pair.
+* Any isolation ends, when the read's isolation request was refused.
 
 Other isolation ends leave the read waiting. Reads to the line blocked by the
 next isolation wait for that block as any other access does.
 
 The isolation queue of a subchannel holds four requests. A request for a line
-that is already queued, or whose isolation runs, is merged with it. A request
+that is already queued, or whose isolation runs, is merged with it. The last
+free entry is kept for lines that were read uncorrectable twice (an
+uncorrectable pair of a host read, an RMW read or a scrub read). A request
+after a corrected read that finds only one entry free is refused. Any request
 that finds the queue full is refused, and so is a request that finds the
 request register of its queue still holding an earlier request. A refused read
 still waits. Because a refusal means that isolations are queued, the next
 isolation end comes, and the read is issued again and asks again. Nothing is
-dropped and no read waits for an isolation that never comes.
+dropped and no read waits for an isolation that never comes. Corrected reads
+of lines with stuck cells, however many, fill at most three entries, so the
+line of a dead device reaches the queue at its next uncorrectable pair.
 
 You can check the cost of a flipped bit against these bounds. A host read of a
 line with a transient single-bit flip, in a rank that stays without a mark, is

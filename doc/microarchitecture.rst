@@ -574,8 +574,10 @@ Recovery engine
 priority RMW, host, scrub), merges a request equal to a queued or running
 line, and queues the rest in a four-entry FIFO. A request whose line is queued
 or running is taken at once. Of the other requests, the one of highest
-priority is taken in each cycle, and it is queued if the FIFO has room and
-dropped otherwise. In its release cycle the running line no longer merges, so
+priority is taken in each cycle. It is queued if the FIFO has room and
+dropped otherwise. The last free entry is kept for requests whose ``uncorr``
+bit is set, which a queue sets after an uncorrectable pair, so a request
+without it is queued only while two or more entries are free. In its release cycle the running line no longer merges, so
 a read that starts to wait in that cycle gets an isolation of its own.
 
 A request that is taken but neither queued nor merged is refused. Each port
@@ -590,18 +592,19 @@ the port's ready:
      - High when
    * - ``o_rmw_req_refused``
      - ``qz_wq``
-     - the request is taken with the FIFO full
+     - the request is taken with the FIFO full, or with one entry free and
+       ``uncorr`` clear
    * - ``o_host_req_refused``
      - ``qz_rq``
-     - the request is taken with the FIFO full
+     - as for ``qz_wq``
    * - ``o_scrub_req_refused``
      - ``qz_scrub``
-     - the request is taken with the FIFO full, or in drain mode
+     - as for ``qz_wq``, or in drain mode
 
 A refused line is neither queued nor running in the next cycle, so no
-isolation follows from that request. A refusal with a full FIFO can fall in a
-release cycle, in which ``iso_done`` is also high. That ``iso_done`` belongs to
-an isolation that started before the refusal, and the four queued lines still
+isolation follows from that request. A refusal can fall in a release cycle,
+in which ``iso_done`` is also high. That ``iso_done`` belongs to an isolation
+that started before the refusal, and the three or four queued lines still
 give at least one more ``iso_done`` after it. A scrub request refused in drain
 mode has no isolation to wait for.
 
@@ -628,7 +631,8 @@ issues one command pair or waits:
    * - ``RESTORE``
      - WR of the corrected data, the poison signature or the saved raw line
    * - ``RELEASE``
-     - log the result, drop ``blk``, pulse ``iso_done`` with the line
+     - log the result, drop ``blk``, pulse ``iso_done`` with the line and
+       ``iso_bit`` with the hard single-bit fault
 
 A raw read returns on ``dec_line`` with source ``SRC_RECOVERY`` and its
 beats on ``raw_line``. The engine owns one outstanding command at a time,
@@ -669,23 +673,29 @@ outside ``d`` otherwise, the corrected data is written back. The log record
 of a hard single-bit fault takes the device, beat and ``H`` column of the
 failing bit from the summary.
 
-The queues and the scrubber release a corrected line of a rank without a
-mark only after an isolation of that line, whatever faults earlier
+In the release cycle ``iso_bit`` carries the beat and the ``H`` column of the
+failing bit when the result is a hard single-bit fault, and a column of 0
+otherwise. The hard-fault event of ``ISO_COUNT`` is raised in the same cycle
+as the isolation-end event, so both halves of the count step together.
+
+The queues release a corrected line of a rank without a mark only after an
+isolation of that line, and only when the read corrected the bit that
+``iso_bit`` gave at the end of that isolation, whatever faults earlier
 isolations found in it.
 
 Waiting reads in the queues
 ---------------------------
 
 A read-queue entry and the RMW state of a write-queue entry gain a waiting
-state, a refused bit and a verified bit. A decoded line whose verdict asks for
+state, a refused bit, a verified bit and the hard bit of the isolation that
+verified it (beat and ``H`` column, 12 bits, column 0 for none). A decoded line whose verdict asks for
 an isolation sends the request through the queue's request register, if that
 is free, and puts the entry into the waiting state in the same cycle. Starting
 a wait clears the verified bit, so a verification of an earlier wait never
 releases a correction. The register keeps the index of the entry that loaded
 it, with a valid bit that is cleared when the engine takes the request or the
 entry leaves its wait. A new wait sets the refused bit when the register is
-busy, and when a read-queue entry waits after an uncorrectable pair, which
-sends no request, and clears it otherwise. The bit is also set when the
+busy, and clears it otherwise. The bit is also set when the
 recovery engine raises ``iso_req_refused`` with its ready while the register
 holds the entry's request, and it is cleared when the entry leaves the wait.
 ``blk`` removes entries of the blocked line from the column picks one cycle
@@ -703,7 +713,7 @@ A waiting entry becomes a first read again in the cycle after one of these:
      - Verified bit
    * - ``iso_done`` names a line
      - waiting entries of that line
-     - set
+     - set, with the hard bit from ``iso_bit``
    * - ``mark_set`` names a rank
      - waiting entries of that rank
      - unchanged
@@ -721,7 +731,10 @@ is reported, because the end of an accepted request's isolation comes before
 ever dropped without ``iso_req_refused``.
 
 Only the waiting entries take the verified bit, so it always means that an
-isolation of the line ended after the read was issued. An entry that decides
+isolation of the line ended after the read was issued. A verified read whose
+verdict is corrected under normal decoding is released only when its beat
+and syndrome equal the entry's hard bit. Otherwise it waits again and sends a
+new request, which clears the verified bit, as for a first corrected read. An entry that decides
 to wait in a cycle in which one of the first three events would release it
 would miss the event, so it is read again at once instead, with its verified
 bit set on a line match. Its request is still sent. An ``iso_done`` of another line in that
