@@ -977,7 +977,8 @@ Stored poison
 A poisoned line is stored as the ordinary encoding of a fixed 512-bit signature
 whose beat ``k`` data word is ``(0x9E3779B9 * (k + 1)) mod 2^32``. After normal
 or erasure decoding, a line whose data equals the signature is returned as
-poison. The signature is a valid codeword, so a poisoned line stays poisoned
+poison, also when the data equals it only after a correction, so such a line
+never waits for an isolation. The signature is a valid codeword, so a poisoned line stays poisoned
 when a device of its rank fails and is marked later. A host write of exactly
 the signature reads back as poison. A full-line write replaces a poisoned line.
 
@@ -985,15 +986,20 @@ Retry and poison
 ~~~~~~~~~~~~~~~~
 
 A host read whose line is uncorrectable is read once more. If the second read
-is also uncorrectable (an uncorrectable pair), an isolation of the line is
-requested in every case. If no isolation runs or is queued in its
-subchannel, the line is returned with poison. Otherwise the read waits and
+is also uncorrectable (an uncorrectable pair), the read requests an isolation
+of the line. If the request is sent while no isolation runs or is queued in
+its subchannel, the line is returned with poison. Otherwise the read waits and
 reads again, as in `Waiting reads`_, so that a mark set by its own isolation
-or by one ahead of it can still recover the data. A read waits in this way
-at most twice, and its third uncorrectable pair returns poison.
+or by one ahead of it can still recover the data. A host read waits at most
+twice in all, after uncorrectable pairs and after verified corrections that
+are not released (`Provisional corrections`_). The pair that would start a
+third wait returns poison, and still requests an isolation. A verified read
+whose pair is uncorrectable returns poison and requests nothing, because the
+isolation of its line has already ended.
 
 An RMW read whose line is uncorrectable twice requests an isolation and waits
-for it. An RMW read that returns a stored-poisoned line makes its entry
+for it. A verified RMW read that is uncorrectable twice requests nothing and
+fills its entry poisoned, as below. An RMW read that returns a stored-poisoned line makes its entry
 poisoned: the line is written as the poison signature with a stored-poison
 record, and a read answered from the entry returns poison. The poison stays
 until a full-line write replaces it. A partial write whose old line is still uncorrectable after an
@@ -1011,21 +1017,36 @@ its line, waits for it, and reads again. A corrected line is released in two
 cases only:
 
 * Its rank has a marked device (erasure decoding).
-* An isolation of that very line has ended since the read started waiting
-  with result hard single-bit fault, and the read corrected exactly that bit
-  (the same beat and the same column of ``H``).
+* The read is verified (see `Waiting reads`_), the isolation that verified
+  it had the result hard single-bit fault at the very bit that its step 2
+  read corrected, and the read corrected exactly that bit (the same beat and
+  the same column of ``H``). The read forgets that bit when a WR to its line
+  issues, or another isolation of its line starts, after that isolation
+  ended.
 
-Every other correction is new, also that of a read which follows an
-isolation of its line, and the read requests an isolation and waits again. A
-stuck cell gives the same bit in every read, and an error of another device
-in that beat would change the syndrome, so only the correction that the
-isolation found is released. A host read, an RMW read and a scrub read
-follow the same rule. A hard single-bit fault found by an earlier isolation,
-before the read started waiting, does not release a correction, because a
-multi-bit error of another device can give the same syndrome in the same
-beat while the stuck cell happens to hold its written value. Every corrected
-read of a line whose stuck bit differs from its data therefore costs an
-isolation. A host read of such a line, in a rank without a mark and
+Every other correction is new, also that of a verified read. A verified read
+whose correction is not released requests an isolation and waits again. It
+waits in this way at most twice. A host read counts these waits together
+with those of `Retry and poison`_ and returns poison when a third would
+follow. An RMW read then fills its entry poisoned.
+
+A stuck cell that differs from its data gives the same bit in every read,
+and an error of another device in that beat changes the syndrome, so the
+correction that the isolation found is released only while the cell and the
+data are as the isolation saw them. A hard single-bit fault found by an
+earlier isolation, before the read started waiting, releases nothing,
+because a multi-bit error of another device can give the same syndrome in
+the same beat while the stuck cell holds its written value. Host reads and
+RMW reads follow these rules. A scrub read releases no data (see `Patrol
+scrub`_). Every corrected read of a line whose stuck bit differs from its
+data costs an isolation.
+
+A beat with a stuck cell that differs from its data has no detection left for
+a failing device in that beat. An error of another device whose syndrome
+equals the stuck bit's column cancels it, and the beat reads clean. Such an
+error has weight 4 or more, beyond what the code detects.
+
+A host read of a line whose stuck bit differs from its data, in a rank without a mark and
 with no other isolation in its subchannel, is read from DRAM five times (the
 first read and the verified read of the read queue, the step 2 read and the
 two pattern reads), and ``CE_COUNT`` grows by 3, because the verified read is
@@ -1038,10 +1059,11 @@ A read that waits for an isolation keeps its read-queue or write-queue entry
 and its tag. It is issued again as a new first read when one of these events
 happens in its subchannel:
 
-* The isolation of its own line ends. The read is then marked verified. A
-  verified read that is clean is released. A verified read that is corrected
-  is released only at the hard single-bit fault of that isolation (see
-  `Provisional corrections`_), and waits again otherwise.
+* The isolation of its own line ends. The read is then marked verified, and
+  it keeps the hard single-bit fault of that isolation, if the fault is the
+  bit that step 2 corrected, for the release rule of `Provisional
+  corrections`_. A read that starts a new wait is no longer verified and
+  keeps no bit.
 * An isolation sets a device mark in its rank. The read that follows is
   erasure-decoded.
 * Any isolation ends, when the read's isolation request was refused.
@@ -1051,16 +1073,24 @@ next isolation wait for that block as any other access does.
 
 The isolation queue of a subchannel holds four requests. A request for a line
 that is already queued, or whose isolation runs, is merged with it. The last
-free entry is kept for lines that were read uncorrectable twice (an
-uncorrectable pair of a host read, an RMW read or a scrub read). A request
-after a corrected read that finds only one entry free is refused. Any request
-that finds the queue full is refused, and so is a request that finds the
-request register of its queue still holding an earlier request. A refused read
-still waits. Because a refusal means that isolations are queued, the next
-isolation end comes, and the read is issued again and asks again. Nothing is
-dropped and no read waits for an isolation that never comes. Corrected reads
-of lines with stuck cells, however many, fill at most three entries, so the
-line of a dead device reaches the queue at its next uncorrectable pair.
+free entry is kept for requests after an uncorrectable pair (of a host read,
+an RMW read or a scrub read). These requests are refused:
+
+* a request after a corrected read that finds only one entry free;
+* any request that finds the queue full;
+* a host or scrub request during an ADR drain;
+* a request that finds the request register of its queue still holding an
+  earlier request (it is never sent).
+
+A refused read still waits. Because a refusal means that isolations are
+queued, or a request is in the register, the next isolation end comes, and
+the read is issued again and asks again. A host read refused in a drain reads
+again after the drain. Nothing is dropped and no read waits for an isolation
+that never comes. Corrected reads of lines with stuck cells, however many,
+fill at most three entries. The line of a dead device competes for the last
+entry only with other lines read uncorrectable twice, so it reaches the queue
+at its next uncorrectable pair unless one of those, or a busy request
+register, takes the entry first.
 
 You can check the cost of a flipped bit against these bounds. A host read of a
 line with a transient single-bit flip, in a rank that stays without a mark, is
@@ -1151,7 +1181,9 @@ isolation names its line. The isolation-result record also carries the
 result code, and the device when one was marked. The hard single-bit fault
 record carries the device and beat of the failing bit, and its column of
 ``H`` as the syndrome. ``ISO_COUNT[31:16]`` counts the isolations whose
-result is a hard single-bit fault. Such an isolation logs its records in the
+result is a hard single-bit fault. Both halves of ``ISO_COUNT`` step in the
+cycle of the isolation-result record, after the hard single-bit fault
+record. Such an isolation logs its records in the
 order isolation start, hard single-bit fault, stored poison (or scrub poison)
 if it writes the poison signature, and isolation result. A step 2 verdict of stored poison counts as clean,
 because the line already reads as poison, so nothing is written.
@@ -1160,8 +1192,9 @@ A reset stops an isolation at once. The line is then undefined, as is a line
 whose WR data a reset cut off (see `Reset, enable and start-up`_). It holds
 the pattern of step 3 or the data of the step it had reached, and its
 waiting reads are lost with the rest of the queues. An ADR lets a running isolation and the queued ones finish
-before the drain ends. A scrub request that arrives during the drain is
-dropped, because no scrub read starts in the drain.
+before the drain ends. A host or scrub request that arrives during the drain
+is refused, so the drain runs only the isolations that were running or queued
+when it started and those of RMW reads.
 
 Patrol scrub
 ~~~~~~~~~~~~

@@ -596,7 +596,7 @@ the port's ready:
        ``uncorr`` clear
    * - ``o_host_req_refused``
      - ``qz_rq``
-     - as for ``qz_wq``
+     - as for ``qz_wq``, or in drain mode
    * - ``o_scrub_req_refused``
      - ``qz_scrub``
      - as for ``qz_wq``, or in drain mode
@@ -674,14 +674,18 @@ of a hard single-bit fault takes the device, beat and ``H`` column of the
 failing bit from the summary.
 
 In the release cycle ``iso_bit`` carries the beat and the ``H`` column of the
-failing bit when the result is a hard single-bit fault, and a column of 0
-otherwise. The hard-fault event of ``ISO_COUNT`` is raised in the same cycle
+failing bit when the result is a hard single-bit fault at the very bit that
+step 2 corrected, and a column of 0 otherwise. The hard-fault event of ``ISO_COUNT`` is raised in the same cycle
 as the isolation-end event, so both halves of the count step together.
 
 The queues release a corrected line of a rank without a mark only after an
 isolation of that line, and only when the read corrected the bit that
 ``iso_bit`` gave at the end of that isolation, whatever faults earlier
-isolations found in it.
+isolations found in it. A read-queue entry forgets that bit when the write
+queue takes a WR of its line (``wr_issue``, the taken candidate's line, a
+cycle later) or ``blk`` names its line. A write-queue entry forgets it on
+``blk`` alone, because no other WR of its line can issue while its RMW read
+is outstanding.
 
 Waiting reads in the queues
 ---------------------------
@@ -700,8 +704,14 @@ recovery engine raises ``iso_req_refused`` with its ready while the register
 holds the entry's request, and it is cleared when the entry leaves the wait.
 ``blk`` removes entries of the blocked line from the column picks one cycle
 after it appears, and the scheduler refuses a host column request on the
-blocked line in the first cycle, so the block is exact. A read-queue entry counts its waits for the rule
-that a third uncorrectable pair returns poison.
+blocked line in the first cycle, so the block is exact. A read-queue entry counts its waits after uncorrectable pairs and after
+unreleased verified corrections in one 2-bit count, and a write-queue entry
+its waits after unreleased verified corrections, for the rule that a third
+wait is not started (poison, or a fill poisoned). An uncorrectable pair of a
+read-queue entry returns poison at once only when it loads the request
+register while ``iso_busy`` is low. With the register busy the entry waits,
+refused, as when an isolation runs. A verified entry's uncorrectable pair
+returns poison and loads no request.
 
 A waiting entry becomes a first read again in the cycle after one of these:
 
