@@ -301,11 +301,19 @@ package qz_pkg;
     ISO_SRC_SCRUB = 2'd2
   } iso_src_e;
 
-  // Isolation request from a queue or the scrubber
+  // Isolation request from a queue or the scrubber; uncorr marks a line read
+  // uncorrectable twice, which may take the last free entry of the queue
   typedef struct packed {
     dram_addr_t addr;
     iso_src_e   src;
+    logic       uncorr;
   } iso_req_t;
+
+  // Hard single-bit fault found by an ending isolation; column 0 names none
+  typedef struct packed {
+    logic [BEAT_IDX_W-1:0] beat;
+    logic [SYNDROME_W-1:0] column;
+  } hard_bit_t;
 
   // Line blocked by an isolation, and the end-of-isolation broadcast
   typedef struct packed {

@@ -50,6 +50,7 @@ module qz_recovery
     // Queues and ADR
     output line_bcast_t o_blk,
     output line_bcast_t o_iso_done,
+    output hard_bit_t   o_iso_bit,
     output logic        o_iso_busy,
     output logic        o_idle,
 
@@ -93,6 +94,8 @@ module qz_recovery
   logic        [   NUM_PORTS-1:0] req_refused;
   logic                           grant_any;
   iso_entry_t                     grant_entry;
+  logic                           grant_uncorr;
+  logic                           grant_drained;
   logic                           run_merge;
 
   // Isolation queue
@@ -102,6 +105,7 @@ module qz_recovery
   logic        [ QUEUE_PTR_W-1:0] queue_tail_r;
   logic                           queue_empty;
   logic                           queue_full;
+  logic                           queue_last;
   logic                           push;
   logic                           pop;
 
@@ -147,6 +151,7 @@ module qz_recovery
   logic        [    DEVICE_W-1:0] bit_device;
   logic        [  BEAT_IDX_W-1:0] bit_beat;
   logic        [  SYNDROME_W-1:0] bit_syndrome;
+  logic                           bit_corrected;
   logic        [ NUM_DEVICES-1:0] corr_outside;
   logic        [ NUM_DEVICES-1:0] corr_alias;
   logic                           wr_busy;
@@ -159,7 +164,8 @@ module qz_recovery
   logic                           log_class;
   logic                           log_restore;
   logic                           log_result;
-  logic                           hard_event_r;
+  hard_bit_t                      iso_bit_r;
+  logic                           release_hard;
   logic                           scrub_event_r;
 
   // Merge a request with the running or a queued isolation of its line, and
@@ -172,9 +178,11 @@ module qz_recovery
   assign run_merge = step_r != STEP_IDLE && step_r != STEP_RELEASE;
 
   always_comb begin
-    req_grant   = '0;
-    grant_any   = 1'b0;
-    grant_entry = '0;
+    req_grant     = '0;
+    grant_any     = 1'b0;
+    grant_entry   = '0;
+    grant_uncorr  = 1'b0;
+    grant_drained = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       req_match[p] = run_merge && req[p].addr == run_r.addr;
       for (int q = 0; q < QUEUE_DEPTH; q++) begin
@@ -185,6 +193,8 @@ module qz_recovery
         grant_any         = 1'b1;
         grant_entry.addr  = req[p].addr;
         grant_entry.scrub = req[p].src == ISO_SRC_SCRUB;
+        grant_uncorr      = req[p].uncorr;
+        grant_drained     = req[p].src != ISO_SRC_RMW;
       end
     end
     req_ready = req_match | req_grant;
@@ -194,11 +204,15 @@ module qz_recovery
   assign o_host_req_ready = req_ready[1];
   assign o_scrub_req_ready = req_ready[2];
 
-  // Drop a granted request that finds the queue full, and a scrub request
-  // during a drain, which the drain bound does not count
+  // Drop a granted request that finds the queue full, or one entry free and
+  // uncorr clear. Host and scrub requests are dropped during a drain, which
+  // the drain bound does not count. An entry freed by a pop in the same cycle
+  // does not count as free.
   assign queue_empty = queue_valid_r == '0;
   assign queue_full = queue_valid_r == '1;
-  assign push = grant_any && !queue_full && !(i_drain && grant_entry.scrub);
+  assign queue_last = $onehot(~queue_valid_r);
+  assign push = grant_any && !queue_full && !(queue_last && !grant_uncorr) &&
+      !(i_drain && grant_drained);
 
   // Tell each port when its taken request was neither queued nor merged
   assign req_refused = push ? '0 : req_grant;
@@ -459,6 +473,7 @@ module qz_recovery
       .o_bit_device    (bit_device),
       .o_bit_beat      (bit_beat),
       .o_bit_syndrome  (bit_syndrome),
+      .o_bit_corrected (bit_corrected),
       .o_corr_outside  (corr_outside),
       .o_corr_alias    (corr_alias),
       .i_wr_take       (wr_take),
@@ -529,11 +544,9 @@ module qz_recovery
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mark_valid_r  <= 1'b0;
-      hard_event_r  <= 1'b0;
       scrub_event_r <= 1'b0;
     end else begin
       mark_valid_r  <= decide_mark;
-      hard_event_r  <= decide_hard;
       scrub_event_r <= log_restore && run_r.scrub;
     end
   end
@@ -542,12 +555,25 @@ module qz_recovery
   assign o_mark_set.rank   = run_r.addr.rank;
   assign o_mark_set.device = mark_device_r;
 
+  // Raise the hard-fault event with the end of the isolation
   always_comb begin
     o_events           = '0;
     o_events.iso_done  = step_r == STEP_RELEASE;
-    o_events.hard_bit  = hard_event_r;
+    o_events.hard_bit  = release_hard;
     o_events.scrub_fix = scrub_event_r;
   end
+
+  assign release_hard = step_r == STEP_RELEASE && result_r == ISO_HARD_BIT;
+
+  // Keep the hard bit for the release only when step 2 corrected that very
+  // bit, because the queues release a correction at the bit given here
+  always_ff @(posedge i_clk) begin
+    if (decide) begin
+      iso_bit_r <= decide_hard && bit_corrected ? '{beat: bit_beat, column: bit_syndrome} : '0;
+    end
+  end
+
+  assign o_iso_bit = release_hard ? iso_bit_r : '0;
 
   // Block and end of the isolation
   assign o_blk.valid = step_r >= STEP_BLOCK && step_r <= STEP_RESTORE;
@@ -582,6 +608,9 @@ module qz_recovery
   dram_addr_t [NUM_PORTS-1:0] req_addr_prev_r;
   logic [NUM_PORTS-1:0] prev_req_pending;
   logic blk_was_queued;
+  int queue_used;
+
+  assign queue_used = $countones(queue_valid_r);
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -625,11 +654,22 @@ module qz_recovery
     assert property (@(posedge i_clk) disable iff (!i_rst_n) req_refused[p] |=> !prev_req_pending[p])
     else $error("refused isolation request of port %0d queued", p);
 
+    a_last_entry_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     req_grant[p] && !req_refused[p] && !req[p].uncorr |->
+                     queue_used <= QUEUE_DEPTH - 2)
+    else $error("request of port %0d without uncorr took the last free isolation entry", p);
+
     a_taken_queued :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      req_valid[p] && req_ready[p] && !req_refused[p] |=> prev_req_pending[p])
     else $error("isolation request of port %0d taken and lost", p);
   end
+
+  a_host_refused_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_drain && req_grant[1] |-> o_host_req_refused)
+  else $error("host isolation request queued during a drain");
 
   a_start_of_queued_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
@@ -773,6 +813,45 @@ module qz_recovery
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_scrub_req_valid |-> i_scrub_req.src == ISO_SRC_SCRUB)
   else $error("scrub port request of another source");
+
+  // Keep the step 2 correction and the logged hard bit of the isolation
+  logic step2_single_r;
+  logic [BEAT_IDX_W-1:0] step2_beat_r;
+  logic [SYNDROME_W-1:0] step2_syndrome_r;
+  hard_bit_t logged_bit_r;
+  logic release_at_step2_bit;
+
+  always_ff @(posedge i_clk) begin
+    if (step_r == STEP_READ && line_back) begin
+      step2_single_r   <= i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure;
+      step2_beat_r     <= i_dec_line.err_beat;
+      step2_syndrome_r <= i_dec_line.err_syndrome;
+    end
+    if (o_log_valid && o_log_rec.kind == LOG_HARD_BIT) begin
+      logged_bit_r <= '{beat: o_log_rec.beat, column: o_log_rec.syndrome};
+    end
+  end
+
+  assign release_at_step2_bit = step2_single_r && step2_beat_r == logged_bit_r.beat &&
+      step2_syndrome_r == logged_bit_r.column;
+
+  a_iso_bit_only_at_hard_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_iso_bit != '0 |-> release_hard)
+  else $error("iso_bit driven outside the release of a hard single-bit fault");
+
+  a_iso_bit_is_step2_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   release_hard |-> (o_iso_bit.column != '0) == release_at_step2_bit)
+  else $error("iso_bit disagrees with the step 2 correction and the logged hard bit");
+
+  a_iso_bit_of_logged_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_iso_bit.column != '0 |-> o_iso_bit == logged_bit_r)
+  else $error("iso_bit differs from the logged hard single-bit fault");
+
+  a_hard_event_at_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_events.hard_bit |-> o_events.iso_done)
+  else $error("hard-fault event outside the release cycle");
 `endif
 
 endmodule

@@ -23,6 +23,7 @@ module qz_recovery_data
     output logic [   DEVICE_W-1:0] o_bit_device,
     output logic [ BEAT_IDX_W-1:0] o_bit_beat,
     output logic [ SYNDROME_W-1:0] o_bit_syndrome,
+    output logic                   o_bit_corrected,
     output logic [NUM_DEVICES-1:0] o_corr_outside,
     output logic [NUM_DEVICES-1:0] o_corr_alias,
 
@@ -210,6 +211,17 @@ module qz_recovery_data
     end
     o_one_bit = o_dev_fail != '0 && (o_dev_fail & (o_dev_fail - 1'b1)) == '0 &&
         (o_dev_fail & dev_multi) == '0;
+  end
+
+  // Find whether a failing bit is the one that step 2 corrected. Each device
+  // is compared on its own to keep the path short, so the answer names the
+  // single failing bit only when o_one_bit is high.
+  always_comb begin
+    o_bit_corrected = 1'b0;
+    for (int d = 0; d < NUM_DEVICES; d++) begin
+      o_bit_corrected |= corr_valid_r && dev_sum_r[d].any && dev_sum_r[d].beat == corr_beat_r &&
+          corr_column_r[d*DEVICE_BITS+int'(dev_sum_r[d].lane)];
+    end
   end
 
   // For each device, find whether the step 2 correction lies outside it, and

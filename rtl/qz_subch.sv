@@ -189,6 +189,8 @@ module qz_subch
   logic scrub_iso_refused;
   line_bcast_t blk;
   line_bcast_t iso_done;
+  hard_bit_t iso_bit;
+  line_bcast_t wr_issue;
   logic iso_busy;
   subch_events_t rec_events;
 
@@ -259,6 +261,8 @@ module qz_subch
       .i_iso_req_refused(host_iso_refused),
       .o_iso_req        (host_iso),
       .i_iso_done       (iso_done),
+      .i_iso_bit        (iso_bit),
+      .i_wr_issue       (wr_issue),
       .i_mark_set       (o_mark_set),
       .i_blk            (blk),
       .i_drain          (i_drain)
@@ -320,6 +324,8 @@ module qz_subch
       .i_iso_req_refused(rmw_iso_refused),
       .o_iso_req        (rmw_iso),
       .i_iso_done       (iso_done),
+      .i_iso_bit        (iso_bit),
+      .o_wr_issue       (wr_issue),
       .i_mark_set       (o_mark_set),
       .i_blk            (blk)
   );
@@ -504,6 +510,7 @@ module qz_subch
       .i_raw_line         (raw_line),
       .o_blk              (blk),
       .o_iso_done         (iso_done),
+      .o_iso_bit          (iso_bit),
       .o_iso_busy         (iso_busy),
       .o_idle             (o_rec_idle),
       .o_mark_set         (o_mark_set),
