@@ -25,10 +25,16 @@ module qz_iso_wait
     input logic        i_req_refused,
     input logic        i_iso_busy,
     input line_bcast_t i_iso_done,
+    input hard_bit_t   i_iso_bit,
     // Only the rank of a new mark is read
     /* verilator lint_off UNUSEDSIGNAL */
     input mark_set_t   i_mark_set,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Entries whose line a block or a WR names, and the bit that the deciding
+    // read corrected
+    input logic      [ENTRIES-1:0] i_forget,
+    input hard_bit_t               i_wait_bit,
 
     // Entries released in this cycle, and those of the ending line
     output logic [ENTRIES-1:0] o_release,
@@ -37,21 +43,24 @@ module qz_iso_wait
     output logic [  IDX_W-1:0] o_owner,
     output logic               o_owner_valid,
     output logic               o_again,
-    output logic               o_again_verified
+    output logic               o_again_verified,
+    output logic               o_wait_bit_match
 );
 
-  logic [ENTRIES-1:0] refused_r;
-  logic [ENTRIES-1:0] refused_nxt;
-  logic [  IDX_W-1:0] owner_r;
-  logic               owner_valid_r;
-  logic [ENTRIES-1:0] owner_hot;
-  logic [ENTRIES-1:0] line_hit;
-  logic [ENTRIES-1:0] rank_hit;
-  logic [ENTRIES-1:0] refuse_now;
-  logic [ENTRIES-1:0] any_end;
-  logic               stranded;
-  logic               wait_line_hit;
-  logic               wait_rank_hit;
+  logic      [ENTRIES-1:0] refused_r;
+  logic      [ENTRIES-1:0] refused_nxt;
+  logic      [  IDX_W-1:0] owner_r;
+  logic                    owner_valid_r;
+  logic      [ENTRIES-1:0] owner_hot;
+  logic      [ENTRIES-1:0] line_hit;
+  logic      [ENTRIES-1:0] rank_hit;
+  logic      [ENTRIES-1:0] refuse_now;
+  logic      [ENTRIES-1:0] any_end;
+  logic                    stranded;
+  logic                    wait_line_hit;
+  logic                    wait_rank_hit;
+  hard_bit_t [ENTRIES-1:0] hard_r;
+  hard_bit_t [ENTRIES-1:0] hard_nxt;
 
   // Compare every entry with the ending line and the newly marked rank
   always_comb begin
@@ -106,6 +115,30 @@ module qz_iso_wait
     end
   end
 
+  // Keep the hard bit of the end that verified each entry. A new wait keeps
+  // only the bit of an end in its own cycle. The set wins over a forget,
+  // because the block of the ending isolation still shows in the release cycle.
+  always_comb begin
+    hard_nxt = hard_r;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (o_release[e] && line_hit[e]) begin
+        hard_nxt[e] = i_iso_bit;
+      end else if (i_wait && int'(i_wait_idx) == e) begin
+        hard_nxt[e] = o_again_verified ? i_iso_bit : '0;
+      end else if (i_forget[e]) begin
+        hard_nxt[e].column = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    hard_r <= hard_nxt;
+  end
+
+  // Match the deciding read against its entry's bit; a forget in this cycle
+  // already counts. A column of 0 names no bit and never matches a correction.
+  assign o_wait_bit_match = !i_forget[i_wait_idx] && hard_r[i_wait_idx] == i_wait_bit;
+
   assign o_owner = owner_r;
   assign o_owner_valid = owner_valid_r;
 
@@ -131,6 +164,12 @@ module qz_iso_wait
         i_waiting[e] && i_mark_set.valid && i_entry_addr[e].rank == i_mark_set.rank
             |=> !i_waiting[e])
     else $error("entry %0d kept waiting after a mark of its rank", e);
+
+    a_bit_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        hard_nxt[e].column != '0 && hard_nxt[e] != hard_r[e]
+            |-> line_hit[e] && hard_nxt[e] == i_iso_bit)
+    else $error("entry %0d took a hard bit without an end of its line", e);
   end
 
   a_refused_waiting :

@@ -74,6 +74,8 @@ module qz_rq
     input  logic        i_iso_req_refused,
     output iso_req_t    o_iso_req,
     input  line_bcast_t i_iso_done,
+    input  hard_bit_t   i_iso_bit,
+    input  line_bcast_t i_wr_issue,
     input  mark_set_t   i_mark_set,
     input  line_bcast_t i_blk,
     input  logic        i_drain
@@ -88,7 +90,8 @@ module qz_rq
   localparam int PICK_ROW = 1;
   localparam int PICK_FWD = 2;
   localparam int PICKS = 3;
-  // A read waits at most twice for an isolation after an uncorrectable pair
+  // A read waits at most twice after uncorrectable pairs and unreleased
+  // verified corrections together
   localparam int WAITS_W = 2;
   localparam logic [WAITS_W-1:0] MAX_WAITS = 2'd2;
 
@@ -122,6 +125,7 @@ module qz_rq
   logic       [      DEPTH-1:0]            blk_hit_r;
   logic       [      DEPTH-1:0]            release_hit;
   logic       [      DEPTH-1:0]            line_hit;
+  logic       [      DEPTH-1:0]            wr_issue_hit;
   logic       [    WAITS_W-1:0]            waits_r            [DEPTH];
   logic       [    WAITS_W-1:0]            waits_nxt          [DEPTH];
   wait_t                                   wait_r             [DEPTH];
@@ -177,9 +181,19 @@ module qz_rq
   tag_t                                    dec_tag;
   logic                                    dec_bad;
   logic                                    dec_retry;
+  logic                                    dec_uncorr;
   logic                                    dec_pair;
+  logic                                    dec_verified;
+  logic                                    dec_at_max;
+  logic                                    dec_normal_corr;
   logic                                    dec_provisional;
+  hard_bit_t                               dec_bit;
+  logic                                    dec_bit_match;
+  logic                                    dec_recheck;
+  logic                                    dec_recheck_wait;
+  logic                                    dec_pair_ask;
   logic                                    dec_pair_wait;
+  logic                                    dec_counted;
   logic                                    dec_wait;
   logic                                    dec_again;
   logic                                    dec_again_verified;
@@ -396,26 +410,42 @@ module qz_rq
   // Retry a first uncorrectable line
   assign dec_host = i_dec_valid && i_dec_line.src == SRC_HOST;
   assign dec_tag = i_dec_line.idx;
-  assign dec_bad = i_dec_line.verdict == VERDICT_UNCORR || i_dec_line.verdict == VERDICT_POISON;
-  assign dec_retry = dec_host && i_dec_line.verdict == VERDICT_UNCORR && !retried_r[dec_tag];
-  assign dec_pair = dec_host && i_dec_line.verdict == VERDICT_UNCORR && retried_r[dec_tag];
+  assign dec_uncorr = i_dec_line.verdict == VERDICT_UNCORR;
+  assign dec_bad = dec_uncorr || i_dec_line.verdict == VERDICT_POISON;
+  assign dec_retry = dec_host && dec_uncorr && !retried_r[dec_tag];
+  assign dec_pair = dec_host && dec_uncorr && retried_r[dec_tag];
+  assign dec_verified = verified_r[dec_tag];
+  assign dec_at_max = waits_r[dec_tag] == MAX_WAITS;
 
-  // Hold a provisional correction, and an uncorrectable pair while an
-  // isolation runs, until an isolation ends
-  assign dec_provisional = dec_host && i_dec_line.verdict == VERDICT_CORRECTED
-      && !i_dec_line.erasure && !verified_r[dec_tag];
-  assign dec_pair_wait = dec_pair && i_iso_busy && waits_r[dec_tag] != MAX_WAITS;
-  assign dec_wait = dec_provisional || dec_pair_wait;
-  assign dec_ask = dec_provisional || (dec_pair && !i_iso_busy);
+  // Hold a first provisional correction until an isolation of its line ends.
+  // A verified correction away from the entry's hard bit is new and waits
+  // again, and so does a pair while an isolation runs or the register is busy;
+  // these waits count, and a third returns poison instead.
+  assign dec_normal_corr = dec_host && i_dec_line.verdict == VERDICT_CORRECTED
+      && !i_dec_line.erasure;
+  assign dec_bit = '{beat: i_dec_line.err_beat, column: i_dec_line.err_syndrome};
+  assign dec_provisional = dec_normal_corr && !dec_verified;
+  assign dec_recheck = dec_normal_corr && dec_verified && !dec_bit_match;
+  assign dec_recheck_wait = dec_recheck && !dec_at_max;
+  assign dec_pair_ask = dec_pair && !dec_verified;
+  assign dec_pair_wait = dec_pair_ask && !dec_at_max && (i_iso_busy || !iso_req_free);
+  assign dec_counted = dec_recheck_wait || dec_pair_wait;
+  assign dec_wait = dec_provisional || dec_counted;
+  assign dec_ask = dec_provisional || dec_recheck_wait || dec_pair_ask;
   assign dec_deliver = dec_host && !dec_retry && !dec_wait;
 
   // Load the request register only when it is free; a refused read still
   // waits. A free register may take any host line's address, valid or not.
   assign iso_load = dec_ask && iso_req_free;
-  assign iso_line = '{addr: addr_r[dec_tag], src: ISO_SRC_HOST};
+  assign iso_line = '{addr: addr_r[dec_tag], src: ISO_SRC_HOST, uncorr: dec_uncorr};
+  assign dec_refused = !iso_req_free;
 
-  // A pair that waits sends no request, so it counts as refused
-  assign dec_refused = dec_pair_wait || !iso_req_free;
+  // Forget the hard bit of entries whose line a WR rewrites or a block names
+  always_comb begin
+    for (int e = 0; e < DEPTH; e++) begin
+      wr_issue_hit[e] = i_wr_issue.valid && addr_r[e] == i_wr_issue.addr;
+    end
+  end
 
   // Release waiting entries on their own line's end, a mark of their rank, or
   // any end once refused; a wait that starts in the cycle of such an event
@@ -437,7 +467,10 @@ module qz_rq
       .i_req_refused   (i_iso_req_refused),
       .i_iso_busy      (i_iso_busy),
       .i_iso_done      (i_iso_done),
+      .i_iso_bit       (i_iso_bit),
       .i_mark_set      (i_mark_set),
+      .i_forget        (blk_hit_r | wr_issue_hit),
+      .i_wait_bit      (dec_bit),
       .o_release       (release_hit),
       .o_line_hit      (line_hit),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -446,7 +479,8 @@ module qz_rq
       .o_owner_valid   (),
       /* verilator lint_on PINCONNECTEMPTY */
       .o_again         (dec_again),
-      .o_again_verified(dec_again_verified)
+      .o_again_verified(dec_again_verified),
+      .o_wait_bit_match(dec_bit_match)
   );
 
   qz_iso_req_reg u_iso_req (
@@ -472,7 +506,7 @@ module qz_rq
   always_comb begin
     if (dec_host) begin
       ret_nxt.tag    = dec_tag;
-      ret_nxt.poison = dec_bad;
+      ret_nxt.poison = dec_bad || dec_recheck;
       ret_nxt.data   = i_dec_line.data;
     end else begin
       ret_nxt.tag    = skid_tag;
@@ -550,7 +584,7 @@ module qz_rq
     waiting_nxt &= ~release_hit;
 
     if (dec_wait) begin
-      if (dec_pair_wait) begin
+      if (dec_counted) begin
         waits_nxt[dec_tag] = waits_r[dec_tag] + 1'b1;
       end
       // A new wait forgets an earlier verification, because only an end of
@@ -740,23 +774,68 @@ module qz_rq
 
   a_waits_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_host |-> waits_r[dec_tag] <= MAX_WAITS)
-  else $error("read waited more than twice after uncorrectable pairs");
+  else $error("read waited more than twice after pairs and verified corrections");
 
   // Follow, apart from the design, whether the isolation of an entry's line
-  // has ended since the entry last started to wait
-  logic [DEPTH-1:0] own_end_r;
+  // has ended since the entry last started to wait, and the hard bit of that
+  // end until a WR or a block of the line. The block counts from the cycle
+  // after it appears, as for the column picks.
+  logic        [DEPTH-1:0] own_end_r;
+  hard_bit_t               own_bit_r  [DEPTH];
+  line_bcast_t             blk_prev_r;
 
   always_ff @(posedge i_clk) begin
+    blk_prev_r <= i_rst_n ? i_blk : '0;
     for (int e = 0; e < DEPTH; e++) begin
       if (!i_rst_n || (insert && int'(insert_tag) == e)) begin
         own_end_r[e] <= 1'b0;
+        own_bit_r[e] <= '0;
       end else if (dec_wait && int'(dec_tag) == e) begin
         own_end_r[e] <= i_iso_done.valid && i_iso_done.addr == addr_r[e];
+        own_bit_r[e] <= i_iso_done.valid && i_iso_done.addr == addr_r[e] ? i_iso_bit : '0;
       end else if (waiting_r[e] && i_iso_done.valid && i_iso_done.addr == addr_r[e]) begin
         own_end_r[e] <= 1'b1;
+        own_bit_r[e] <= i_iso_bit;
+      end else if (i_wr_issue.valid && i_wr_issue.addr == addr_r[e]
+          || blk_prev_r.valid && blk_prev_r.addr == addr_r[e]) begin
+        own_bit_r[e] <= '0;
       end
     end
   end
+
+  logic own_bit_kept;
+
+  assign own_bit_kept = own_bit_r[dec_tag].column != '0 && own_bit_r[dec_tag] == dec_bit
+      && !(i_wr_issue.valid && i_wr_issue.addr == addr_r[dec_tag])
+      && !(blk_prev_r.valid && blk_prev_r.addr == addr_r[dec_tag]);
+
+  a_release_at_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_deliver && i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure
+          && !ret_nxt.poison |-> own_end_r[dec_tag] && own_bit_kept)
+  else $error("verified correction released at another bit than its isolation's");
+
+  a_recheck_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_host && i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure
+          && verified_r[dec_tag] && !own_bit_kept |-> dec_wait || ret_nxt.poison && dec_deliver)
+  else $error("unreleased verified correction neither waits nor returns poison");
+
+  a_verified_pair_poison :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_pair && verified_r[dec_tag] |-> dec_deliver && ret_nxt.poison && !iso_load)
+  else $error("verified uncorrectable pair waited or requested an isolation");
+
+  a_pair_requests :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_pair && !verified_r[dec_tag] && iso_req_free |-> iso_load && iso_line.uncorr)
+  else $error("unverified uncorrectable pair sent no request");
+
+  a_pair_poison_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_pair && !verified_r[dec_tag] && dec_deliver |-> !i_iso_busy && iso_load
+          || waits_r[dec_tag] == MAX_WAITS)
+  else $error("uncorrectable pair returned poison while an isolation could still mend it");
 
   a_no_release_provisional :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

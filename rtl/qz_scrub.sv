@@ -196,7 +196,11 @@ module qz_scrub
 
   // Load the request register only when it is free; a refused line waits
   assign iso_load = dec_ask && iso_req_free;
-  assign iso_line = '{addr: line_addr(RANK_W'(dec_rank), pos_r[dec_rank]), src: ISO_SRC_SCRUB};
+  assign iso_line = '{
+          addr: line_addr(RANK_W'(dec_rank), pos_r[dec_rank]),
+          src: ISO_SRC_SCRUB,
+          uncorr: i_dec_line.verdict == VERDICT_UNCORR
+      };
 
   qz_iso_req_reg u_iso_req (
       .i_clk    (i_clk),
@@ -239,14 +243,20 @@ module qz_scrub
       .i_req_refused   (i_iso_req_refused),
       .i_iso_busy      (i_iso_busy),
       .i_iso_done      (i_iso_done),
+      .i_iso_bit       ('0),
       .i_mark_set      (i_mark_set),
+      .i_forget        ('0),
+      .i_wait_bit      ('0),
       .o_release       (release_hit),
       .o_line_hit      (line_hit),
       .o_refused       (refused),
       .o_owner         (iso_owner),
       .o_owner_valid   (iso_owner_valid),
       .o_again         (dec_again),
-      .o_again_verified(dec_again_done)
+      .o_again_verified(dec_again_done),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .o_wait_bit_match()
+      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Next position of each rank, wrapping below the capacity

@@ -83,6 +83,8 @@ module qz_wq
     input  logic        i_iso_req_refused,
     output iso_req_t    o_iso_req,
     input  line_bcast_t i_iso_done,
+    input  hard_bit_t   i_iso_bit,
+    output line_bcast_t o_wr_issue,
     input  mark_set_t   i_mark_set,
     input  line_bcast_t i_blk
 );
@@ -93,6 +95,9 @@ module qz_wq
   localparam int FWD_CNT_W = TAG_W + 1;
   localparam int FILL_DEPTH = 2;
   localparam int FILL_W = IDX_W + 1 + LINE_BITS;
+  // An RMW read waits at most twice after unreleased verified corrections
+  localparam int CHECKS_W = 2;
+  localparam logic [CHECKS_W-1:0] MAX_CHECKS = 2'd2;
 
   typedef logic [IDX_W-1:0] slot_t;
   typedef logic [FWD_CNT_W-1:0] fwd_cnt_t;
@@ -141,6 +146,8 @@ module qz_wq
   logic       [      DEPTH-1:0] line_hit;
   logic       [      DEPTH-1:0] poison_r;
   logic       [      DEPTH-1:0] poison_nxt;
+  logic       [   CHECKS_W-1:0] checks_r           [DEPTH];
+  logic       [   CHECKS_W-1:0] checks_nxt         [DEPTH];
   fwd_cnt_t                     fwd_cnt_r          [DEPTH];
   fwd_cnt_t                     fwd_cnt_nxt        [DEPTH];
   wait_t                        wait_r             [DEPTH];
@@ -191,6 +198,10 @@ module qz_wq
   slot_t                        dec_slot;
   logic                         dec_uncorr;
   logic                         dec_provisional;
+  hard_bit_t                    dec_bit;
+  logic                         dec_bit_match;
+  logic                         dec_recheck;
+  logic                         dec_recheck_wait;
   logic                         dec_retry;
   logic                         dec_wait;
   logic                         dec_again;
@@ -221,6 +232,7 @@ module qz_wq
   // WR read-out
   logic                         rdout_valid_r;
   slot_t                        rdout_slot_r;
+  dram_addr_t                   wr_issue_addr_r;
   logic                         log_valid_r;
   log_rec_t                     log_rec_r;
 
@@ -314,14 +326,21 @@ module qz_wq
   assign dec_slot = i_dec_line.idx;
   assign dec_uncorr = i_dec_line.verdict == VERDICT_UNCORR;
   assign dec_provisional = i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure;
+  assign dec_bit = '{beat: i_dec_line.err_beat, column: i_dec_line.err_syndrome};
   assign dec_retry = dec_rmw && !full_r[dec_slot] && dec_uncorr && !rmw_retry_r[dec_slot];
-  assign dec_wait = dec_rmw && !full_r[dec_slot] && !verified_r[dec_slot]
+
+  // Wait again after a verified correction away from the entry's hard bit,
+  // twice at most, and then fill poisoned
+  assign dec_recheck = dec_rmw && !full_r[dec_slot] && verified_r[dec_slot] && dec_provisional
+      && !dec_bit_match;
+  assign dec_recheck_wait = dec_recheck && checks_r[dec_slot] != MAX_CHECKS;
+  assign dec_wait = dec_recheck_wait || dec_rmw && !full_r[dec_slot] && !verified_r[dec_slot]
       && (dec_provisional || (dec_uncorr && rmw_retry_r[dec_slot]));
   assign fill_push = dec_rmw && !dec_retry && !dec_wait;
 
   // Load the request register only when it is free; a refused entry still waits
   assign iso_load = dec_wait && iso_req_free;
-  assign iso_line = '{addr: addr_r[dec_slot], src: ISO_SRC_RMW};
+  assign iso_line = '{addr: addr_r[dec_slot], src: ISO_SRC_RMW, uncorr: dec_uncorr};
 
   qz_iso_req_reg u_iso_req (
       .i_clk    (i_clk),
@@ -355,7 +374,10 @@ module qz_wq
       .i_req_refused   (i_iso_req_refused),
       .i_iso_busy      (i_iso_busy),
       .i_iso_done      (i_iso_done),
+      .i_iso_bit       (i_iso_bit),
       .i_mark_set      (i_mark_set),
+      .i_forget        (blk_hit_r),
+      .i_wait_bit      (dec_bit),
       .o_release       (release_hit),
       .o_line_hit      (line_hit),
       /* verilator lint_off PINCONNECTEMPTY */
@@ -364,10 +386,12 @@ module qz_wq
       .o_owner_valid   (),
       /* verilator lint_on PINCONNECTEMPTY */
       .o_again         (dec_again),
-      .o_again_verified(dec_again_verified)
+      .o_again_verified(dec_again_verified),
+      .o_wait_bit_match(dec_bit_match)
   );
 
-  // Queue fills; a stored-poisoned line or a verified uncorrectable one fills poisoned
+  // Queue fills; a stored-poisoned line, a verified uncorrectable one and a
+  // verified correction past its last wait fill poisoned
   qz_fe_fifo #(
       .WIDTH(FILL_W),
       .DEPTH(FILL_DEPTH)
@@ -376,7 +400,9 @@ module qz_wq
       .i_rst_n(i_rst_n),
       .i_push(fill_push),
       .i_data({
-        i_dec_line.idx, dec_uncorr || i_dec_line.verdict == VERDICT_POISON, i_dec_line.data
+        i_dec_line.idx,
+        dec_uncorr || dec_recheck || i_dec_line.verdict == VERDICT_POISON,
+        i_dec_line.data
       }),
       .o_full(fill_full),
       .i_pop(fill_pop),
@@ -447,8 +473,12 @@ module qz_wq
   always_ff @(posedge i_clk) begin
     if (i_wr_col_take) begin
       rdout_slot_r <= wr_cand_idx;
+      wr_issue_addr_r <= o_wr_col_cand.addr;
     end
   end
+
+  // Name the line of the taken WR to the read queue, from a flop
+  assign o_wr_issue = '{valid: rdout_valid_r, addr: wr_issue_addr_r};
 
   // Log a write of the poison signature beside its data
   always_ff @(posedge i_clk) begin
@@ -502,6 +532,7 @@ module qz_wq
       fwd_cnt_nxt[e] = fwd_cnt_r[e] + fwd_cnt_t'(lookup_inc[e])
           - fwd_cnt_t'(fwd_take && i_fwd_req_slot == slot_t'(e));
       wait_nxt[e] = wait_r[e];
+      checks_nxt[e] = checks_r[e];
       if (valid_r[e] && !issued_r[e] && !(&wait_r[e])) begin
         wait_nxt[e] = wait_r[e] + 1'b1;
       end
@@ -524,6 +555,7 @@ module qz_wq
       poison_nxt[free_slot]    = 1'b0;
       strb_nxt[free_slot]      = i_wr_line.strb;
       wait_nxt[free_slot]      = '0;
+      checks_nxt[free_slot]    = '0;
     end
 
     // Merge strobes through the one-hot match; a full line no longer carries
@@ -563,11 +595,17 @@ module qz_wq
     verified_nxt |= release_hit & line_hit;
     rmw_wait_nxt &= ~release_hit;
 
+    if (dec_recheck_wait) begin
+      checks_nxt[dec_slot] = checks_r[dec_slot] + 1'b1;
+    end
+
     if (dec_wait) begin
-      rmw_out_nxt[dec_slot] = 1'b0;
+      rmw_out_nxt[dec_slot]  = 1'b0;
+      // A new wait forgets an earlier verification, because only an end of
+      // its line within this wait may release a correction
+      verified_nxt[dec_slot] = dec_again && dec_again_verified;
       if (dec_again) begin
         rmw_retry_nxt[dec_slot] = 1'b0;
-        verified_nxt[dec_slot]  = dec_again_verified;
       end else begin
         rmw_wait_nxt[dec_slot] = 1'b1;
       end
@@ -588,6 +626,7 @@ module qz_wq
       for (int e = 0; e < DEPTH; e++) begin
         fwd_cnt_r[e] <= '0;
         wait_r[e]    <= '0;
+        checks_r[e]  <= '0;
       end
     end else begin
       valid_r     <= valid_nxt;
@@ -601,6 +640,7 @@ module qz_wq
       poison_r    <= poison_nxt;
       fwd_cnt_r   <= fwd_cnt_nxt;
       wait_r      <= wait_nxt;
+      checks_r    <= checks_nxt;
     end
   end
 
@@ -897,20 +937,62 @@ module qz_wq
   else $error("waiting entry with an RMW read outstanding");
 
   // Follow, apart from the design, whether the isolation of an entry's line
-  // has ended since the entry last started to wait
-  logic [DEPTH-1:0] own_end_r;
+  // has ended since the entry last started to wait, and the hard bit of that
+  // end until a block of the line, counted from the cycle after it appears
+  logic        [DEPTH-1:0] own_end_r;
+  hard_bit_t               own_bit_r  [DEPTH];
+  line_bcast_t             blk_prev_r;
 
   always_ff @(posedge i_clk) begin
+    blk_prev_r <= i_rst_n ? i_blk : '0;
     for (int e = 0; e < DEPTH; e++) begin
       if (!i_rst_n || (wr_alloc && int'(free_slot) == e)) begin
         own_end_r[e] <= 1'b0;
+        own_bit_r[e] <= '0;
       end else if (dec_wait && int'(dec_slot) == e) begin
         own_end_r[e] <= i_iso_done.valid && i_iso_done.addr == addr_r[e];
+        own_bit_r[e] <= i_iso_done.valid && i_iso_done.addr == addr_r[e] ? i_iso_bit : '0;
       end else if (rmw_wait_r[e] && i_iso_done.valid && i_iso_done.addr == addr_r[e]) begin
         own_end_r[e] <= 1'b1;
+        own_bit_r[e] <= i_iso_bit;
+      end else if (blk_prev_r.valid && blk_prev_r.addr == addr_r[e]) begin
+        own_bit_r[e] <= '0;
       end
     end
   end
+
+  logic own_bit_kept;
+
+  assign own_bit_kept = own_bit_r[dec_slot].column != '0 && own_bit_r[dec_slot] == dec_bit
+      && !(blk_prev_r.valid && blk_prev_r.addr == addr_r[dec_slot]);
+
+  a_fill_at_bit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      fill_push && dec_provisional && !full_r[dec_slot] && !dec_recheck
+          |-> own_end_r[dec_slot] && own_bit_kept)
+  else $error("verified correction filled at another bit than its isolation's");
+
+  a_recheck_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_rmw && dec_provisional && !full_r[dec_slot] && verified_r[dec_slot] && !own_bit_kept
+          |-> dec_wait || fill_push && dec_recheck)
+  else $error("unreleased verified correction neither waits nor fills poisoned");
+
+  a_checks_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_rmw |-> checks_r[dec_slot] <= MAX_CHECKS)
+  else $error("RMW read waited more than twice after verified corrections");
+
+  a_verified_pair_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_rmw && dec_uncorr && rmw_retry_r[dec_slot] && verified_r[dec_slot] && !full_r[dec_slot]
+          |-> fill_push && !iso_load)
+  else $error("verified uncorrectable RMW pair waited or requested an isolation");
+
+  a_wr_issue_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_wr_issue.valid |-> o_wr_issue.addr == addr_r[rdout_slot_r])
+  else $error("WR issue names another line than the taken entry's");
 
   a_no_fill_provisional :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
