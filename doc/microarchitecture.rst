@@ -646,7 +646,7 @@ high while an isolation runs or is queued, from the cycle after a request is
 queued to the release, and the queues read it to choose between poison and
 waiting. ``iso_done`` is high in the release cycle, in which ``blk`` is
 already low. In drain mode the engine goes on until its FIFO is empty and
-drops new scrub requests, and ``o_idle`` also waits for the write data of
+refuses new host and scrub requests, and ``o_idle`` also waits for the write data of
 the last WR. A reset clears the FIFO and the step.
 
 The engine is split in two. ``qz_recovery`` holds the request ports, the
@@ -795,8 +795,10 @@ The queues and the scrubber share these modules:
      - The isolation request register
    * - ``qz_iso_wait``
      - ``qz_rq``, ``qz_wq``, ``qz_scrub``
-     - The refused bits, the register's entry index and the release of
-       waiting entries
+     - The refused bits, the register's entry index, the release of
+       waiting entries, and the hard bit of each verified entry with its
+       match against the deciding read (the scrubber ties the hard-bit
+       inputs off)
    * - ``qz_rank_count``
      - ``qz_rq``, ``qz_wq``
      - The per-rank counts and ``rank_pending``
