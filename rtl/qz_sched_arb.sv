@@ -817,17 +817,19 @@ module qz_sched_arb
   // Check the registered request of power control
   // The request was formed a cycle before, so a PDE also needs its rank still
   // idle, and PREab and SRE need the drain still high. Power control withdraws
-  // an SRX that a drain does not need.
-  logic pwr_ok;
+  // an SRX that a drain does not need. A PDE is the only request that is not
+  // urgent, so the idle check of its rank stays off the urgent slot.
+  logic pwr_low_ok;
+  logic pwr_urgent_ok;
 
   always_comb begin
-    pwr_ok = 1'b0;
+    pwr_low_ok = 1'b0;
+    pwr_urgent_ok = 1'b0;
     for (int r = 0; r < NUM_RANKS; r++) begin
       logic free;
       logic cmd_ok;
       free = !mask_rank[r] && !col_rank[r];
       case (i_pwr_cmd)
-        ROW_PDE:   cmd_ok = i_can_pde[r] && i_rank_idle[r] && free;
         ROW_PREAB: cmd_ok = i_can_preab[r] && free && i_drain;
         ROW_SRE:   cmd_ok = i_can_sre[r] && free && i_drain;
         ROW_PDX:   cmd_ok = i_can_pdx[r] && !mask_rank[r];
@@ -835,7 +837,9 @@ module qz_sched_arb
         default:   cmd_ok = 1'b0;
       endcase
       if (i_pwr_rank == RANK_W'(r)) begin
-        pwr_ok = cmd_ok && i_pwr_valid;
+        pwr_low_ok = i_pwr_valid && !i_pwr_urgent && (i_pwr_cmd == ROW_PDE) && i_can_pde[r] &&
+            i_rank_idle[r] && free;
+        pwr_urgent_ok = i_pwr_valid && i_pwr_urgent && cmd_ok;
       end
     end
   end
@@ -849,7 +853,7 @@ module qz_sched_arb
     row_rank = '0;
 
     // Low priority first, so the last match wins
-    if (pwr_ok && !i_pwr_urgent) begin
+    if (pwr_low_ok) begin
       row_sel = ROW_SEL_POWER;
     end
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin
@@ -883,7 +887,7 @@ module qz_sched_arb
     if (rh_row_ok) begin
       row_sel = ROW_SEL_RH;
     end
-    if (pwr_ok && i_pwr_urgent) begin
+    if (pwr_urgent_ok) begin
       row_sel = ROW_SEL_POWER;
     end
     for (int r = NUM_RANKS - 1; r >= 0; r--) begin
@@ -1066,6 +1070,11 @@ module qz_sched_arb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_col_issue.valid |-> !i_asleep[o_col_issue.rank])
   else $error("column command to a rank that power control holds");
+
+  a_pde_not_urgent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_pwr_valid |-> (i_pwr_urgent == (i_pwr_cmd != ROW_PDE)))
+  else $error("power request %s with urgent flag %0b", i_pwr_cmd.name(), i_pwr_urgent);
 
   a_blocked_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
