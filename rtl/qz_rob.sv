@@ -58,80 +58,82 @@ module qz_rob
   } out_line_t;
 
   // Entry state
-  logic       [NUM_ENTRIES-1:0]            busy_r;
-  logic       [NUM_ENTRIES-1:0]            busy_nxt;
-  logic       [NUM_ENTRIES-1:0]            back_r;
-  logic       [NUM_ENTRIES-1:0]            back_nxt;
-  logic       [NUM_ENTRIES-1:0]            seen_r;
-  logic       [NUM_ENTRIES-1:0]            seen_nxt;
-  logic       [NUM_ENTRIES-1:0]            pred_done_r;
-  logic       [NUM_ENTRIES-1:0]            pred_done_nxt;
-  logic       [NUM_ENTRIES-1:0]            release_r;
-  logic       [NUM_ENTRIES-1:0]            release_nxt;
-  logic       [NUM_ENTRIES-1:0]            poison_r;
-  logic       [NUM_ENTRIES-1:0]            poison_nxt;
-  logic       [    ENTRY_W-1:0]            pred_r            [NUM_ENTRIES];
-  logic       [   AXI_ID_W-1:0]            id_r              [NUM_ENTRIES];
-  logic       [     META_W-1:0]            meta_r            [NUM_ENTRIES];
+  logic       [  NUM_ENTRIES-1:0]            busy_r;
+  logic       [  NUM_ENTRIES-1:0]            busy_nxt;
+  logic       [  NUM_ENTRIES-1:0]            back_r;
+  logic       [  NUM_ENTRIES-1:0]            back_nxt;
+  logic       [  NUM_ENTRIES-1:0]            seen_r;
+  logic       [  NUM_ENTRIES-1:0]            seen_nxt;
+  logic       [  NUM_ENTRIES-1:0]            pred_done_r;
+  logic       [  NUM_ENTRIES-1:0]            pred_done_nxt;
+  logic       [  NUM_ENTRIES-1:0]            release_r;
+  logic       [  NUM_ENTRIES-1:0]            release_nxt;
+  logic       [  NUM_ENTRIES-1:0]            poison_r;
+  logic       [  NUM_ENTRIES-1:0]            poison_nxt;
+  logic       [      ENTRY_W-1:0]            succ_r            [NUM_ENTRIES];
+  logic       [  NUM_ENTRIES-1:0]            succ_valid_r;
+  logic       [  NUM_ENTRIES-1:0]            succ_valid_nxt;
+  logic       [     AXI_ID_W-1:0]            id_r              [NUM_ENTRIES];
+  logic       [       META_W-1:0]            meta_r            [NUM_ENTRIES];
 
   // Chain tails per ID
-  logic       [    NUM_IDS-1:0]            tail_valid_r;
-  logic       [    NUM_IDS-1:0]            tail_valid_nxt;
-  logic       [    ENTRY_W-1:0]            tail_r            [    NUM_IDS];
+  logic       [      NUM_IDS-1:0]            tail_valid_r;
+  logic       [      NUM_IDS-1:0]            tail_valid_nxt;
+  logic       [      ENTRY_W-1:0]            tail_r            [    NUM_IDS];
 
-  logic       [NUM_ENTRIES-1:0]            free_onehot;
-  logic       [   NUM_TAGS-1:0]            free_below;
-  logic       [NUM_ENTRIES-1:0]            alloc_onehot;
-  logic       [    ENTRY_W-1:0]            alloc_entry;
-  logic       [    ENTRY_W-1:0]            alloc_tail;
-  logic                                    alloc_linked;
-  logic       [NUM_ENTRIES-1:0]            ret_onehot;
+  logic       [  NUM_ENTRIES-1:0]            free_onehot;
+  logic       [     NUM_TAGS-1:0]            free_below;
+  logic       [  NUM_ENTRIES-1:0]            alloc_onehot;
+  logic       [      ENTRY_W-1:0]            alloc_entry;
+  logic       [      ENTRY_W-1:0]            alloc_tail;
+  logic                                      alloc_linked;
+  logic       [  NUM_ENTRIES-1:0]            ret_onehot;
 
   // Pick of this cycle, chosen in the last one
-  logic                                    cand_valid_r;
-  logic       [NUM_ENTRIES-1:0]            cand_r;
-  logic       [    ENTRY_W-1:0]            cand_entry;
-  logic       [NUM_ENTRIES-1:0]            cand_above_r;
-  logic       [NUM_ENTRIES-1:0]            prio_r;
-  logic                                    pick_fire;
-  logic       [NUM_ENTRIES-1:0]            free_now;
-  logic       [    SUBCH_W-1:0]            pick_subch;
-  logic       [      TAG_W-1:0]            pick_tag;
-  logic       [   AXI_ID_W-1:0]            pick_id;
-  logic       [     META_W-1:0]            pick_meta;
-  logic                                    pick_poison;
+  logic                                      cand_valid_r;
+  logic       [  NUM_ENTRIES-1:0]            cand_r;
+  logic       [      ENTRY_W-1:0]            cand_entry;
+  logic       [  NUM_ENTRIES-1:0]            cand_above;
+  logic       [  NUM_ENTRIES-1:0]            prio_r;
+  logic                                      pick_fire;
+  logic       [  NUM_ENTRIES-1:0]            free_now;
+  logic       [      SUBCH_W-1:0]            pick_subch;
+  logic       [        TAG_W-1:0]            pick_tag;
+  logic       [     AXI_ID_W-1:0]            pick_id;
+  logic       [       META_W-1:0]            pick_meta;
+  logic                                      pick_poison;
 
   // Pick of the next cycle
-  logic       [NUM_ENTRIES-1:0]            pred_picked;
-  logic       [NUM_ENTRIES-1:0]            eligible_nxt;
-  logic       [NUM_ENTRIES-1:0]            prio_nxt;
-  logic       [NUM_ENTRIES-1:0]            eligible_prio;
-  logic       [NUM_ENTRIES-1:0]            below_prio;
-  logic       [NUM_ENTRIES-1:0]            below_all;
-  logic                                    prio_any;
-  logic       [NUM_ENTRIES-1:0]            cand_nxt;
-  logic       [NUM_ENTRIES-1:0]            cand_above_nxt;
+  logic       [      ENTRY_W-1:0]            pick_succ;
+  logic                                      pick_succ_valid;
+  logic       [  NUM_ENTRIES-1:0]            succ_picked;
+  logic       [  NUM_ENTRIES-1:0]            eligible_nxt;
+  logic       [  NUM_ENTRIES-1:0]            prio_nxt;
+  logic       [  NUM_ENTRIES-1:0]            eligible_prio;
+  logic       [2*NUM_ENTRIES-1:0]            order_nxt;
+  logic       [2*NUM_ENTRIES-1:0]            first_nxt;
+  logic       [  NUM_ENTRIES-1:0]            cand_nxt;
 
-  logic                                    credit_ok;
-  logic                                    err_fire;
+  logic                                      credit_ok;
+  logic                                      err_fire;
 
-  logic                                    inflight_r;
-  logic       [    SUBCH_W-1:0]            inflight_subch_r;
-  logic       [   AXI_ID_W-1:0]            inflight_id_r;
-  logic       [     META_W-1:0]            inflight_meta_r;
-  logic                                    inflight_poison_r;
-  logic                                    inflight_decerr_r;
+  logic                                      inflight_r;
+  logic       [      SUBCH_W-1:0]            inflight_subch_r;
+  logic       [     AXI_ID_W-1:0]            inflight_id_r;
+  logic       [       META_W-1:0]            inflight_meta_r;
+  logic                                      inflight_poison_r;
+  logic                                      inflight_decerr_r;
 
-  line_data_t                              ram_rd_data       [SUBCH_SLOTS];
-  logic       [SUBCH_SLOTS-1:0]            free_valid_pad;
-  logic       [SUBCH_SLOTS-1:0][TAG_W-1:0] free_tag_pad;
-  out_line_t                               out_in;
-  out_line_t                               out_head;
-  logic                                    out_full;
-  logic                                    out_valid;
-  logic       [  OUT_CNT_W-1:0]            out_count_r;
-  logic       [  OUT_CNT_W-1:0]            out_count_nxt;
-  logic       [    OUT_CNT_W:0]            out_used;
+  line_data_t                                ram_rd_data       [SUBCH_SLOTS];
+  logic       [  SUBCH_SLOTS-1:0]            free_valid_pad;
+  logic       [  SUBCH_SLOTS-1:0][TAG_W-1:0] free_tag_pad;
+  out_line_t                                 out_in;
+  out_line_t                                 out_head;
+  logic                                      out_full;
+  logic                                      out_valid;
+  logic       [    OUT_CNT_W-1:0]            out_count_r;
+  logic       [    OUT_CNT_W-1:0]            out_count_nxt;
+  logic       [      OUT_CNT_W:0]            out_used;
 
   // Join subchannel and tag into an entry index
   function automatic logic [ENTRY_W-1:0] entry_of(logic [SUBCH_W-1:0] subch, logic [TAG_W-1:0] tag);
@@ -143,6 +145,14 @@ module qz_rob
     prefix_or = bits;
     for (int span = 1; span < NUM_ENTRIES; span = span * 2) begin
       prefix_or = prefix_or | (prefix_or << span);
+    end
+  endfunction
+
+  // The same prefix over the entries twice, the priority region below
+  function automatic logic [2*NUM_ENTRIES-1:0] prefix_or_order(logic [2*NUM_ENTRIES-1:0] bits);
+    prefix_or_order = bits;
+    for (int span = 1; span < 2 * NUM_ENTRIES; span = span * 2) begin
+      prefix_or_order = prefix_or_order | (prefix_or_order << span);
     end
   endfunction
 
@@ -210,11 +220,15 @@ module qz_rob
     pick_id = '0;
     pick_meta = '0;
     pick_poison = 1'b0;
+    pick_succ = '0;
+    pick_succ_valid = 1'b0;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
       if (cand_r[e]) begin
         pick_id = pick_id | id_r[e];
         pick_meta = pick_meta | meta_r[e];
         pick_poison = pick_poison | poison_r[e];
+        pick_succ = pick_succ | succ_r[e];
+        pick_succ_valid = pick_succ_valid | succ_valid_r[e];
       end
     end
   end
@@ -246,15 +260,35 @@ module qz_rob
     end
   end
 
-  // Release the successors of the pick. An entry linked in the cycle in which
-  // its predecessor is read out has no stored predecessor yet, so it compares
-  // the tail that it links behind instead.
+  // Release the successor of the pick. An entry linked in the cycle in which
+  // its predecessor is read out has no stored link yet, so it compares the
+  // tail that it links behind instead. The pick reads its successor from the
+  // link it holds, and the index is decoded in two halves, so no net of the
+  // release reaches every entry.
+  localparam int LINK_LO_W = ENTRY_W / 2;
+  localparam int LINK_HI_W = ENTRY_W - LINK_LO_W;
+
+  logic [(1 << LINK_LO_W)-1:0] succ_lo;
+  logic [(1 << LINK_HI_W)-1:0] succ_hi;
+
   always_comb begin
+    succ_lo = '0;
+    succ_hi = '0;
+    succ_lo[pick_succ[LINK_LO_W-1:0]] = 1'b1;
+    succ_hi[pick_succ[ENTRY_W-1:LINK_LO_W]] = pick_fire && pick_succ_valid;
     for (int e = 0; e < NUM_ENTRIES; e++) begin
-      pred_picked[e] = (pred_r[e] == cand_entry);
+      succ_picked[e] = succ_hi[e>>LINK_LO_W] && succ_lo[e%(1<<LINK_LO_W)];
     end
-    release_nxt = pick_fire ? ((pred_picked & ~alloc_onehot) |
-        (alloc_onehot & {NUM_ENTRIES{alloc_tail == cand_entry}})) : '0;
+    release_nxt = (succ_picked & ~alloc_onehot) |
+        (alloc_onehot & {NUM_ENTRIES{pick_fire && (alloc_tail == cand_entry)}});
+  end
+
+  // Link the tail of the ID to a new entry behind it
+  always_comb begin
+    succ_valid_nxt = succ_valid_r & ~alloc_onehot;
+    if (i_alloc_valid && alloc_linked) begin
+      succ_valid_nxt[alloc_tail] = 1'b1;
+    end
   end
 
   // Update entry state
@@ -278,16 +312,17 @@ module qz_rob
   // together. A new entry is never eligible in its first cycle, so allocation
   // does not enter the choice and the successor release skips the alloc term.
   // A returned line is eligible from the second cycle after its return, which
-  // keeps the read-return ports off the pick path.
-  assign eligible_nxt = busy_r & ~free_now & back_r &
-      (pred_done_r | release_r | (pick_fire ? pred_picked : '0));
-  assign prio_nxt = pick_fire ? cand_above_r : prio_r;
+  // keeps the read-return ports off the pick path. The entries above the last
+  // pick are searched first, as the low half of one word that holds every
+  // entry again above them, so no select waits for the search of the first
+  // half. The mask above a pick is formed from the registered pick.
+  assign eligible_nxt = busy_r & ~free_now & back_r & (pred_done_r | release_r | succ_picked);
+  assign cand_above = prefix_or(cand_r) << 1;
+  assign prio_nxt = pick_fire ? cand_above : prio_r;
   assign eligible_prio = eligible_nxt & prio_nxt;
-  assign below_prio = prefix_or(eligible_prio) << 1;
-  assign below_all = prefix_or(eligible_nxt) << 1;
-  assign prio_any = |eligible_prio;
-  assign cand_nxt = prio_any ? (eligible_prio & ~below_prio) : (eligible_nxt & ~below_all);
-  assign cand_above_nxt = prio_any ? below_prio : below_all;
+  assign order_nxt = {eligible_nxt, eligible_prio};
+  assign first_nxt = order_nxt & ~(prefix_or_order(order_nxt) << 1);
+  assign cand_nxt = first_nxt[NUM_ENTRIES-1:0] | first_nxt[2*NUM_ENTRIES-1:NUM_ENTRIES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -300,7 +335,7 @@ module qz_rob
       tail_valid_r <= '0;
       cand_valid_r <= 1'b0;
       cand_r <= '0;
-      cand_above_r <= '0;
+      succ_valid_r <= '0;
       prio_r <= ~NUM_ENTRIES'(1);
     end else begin
       busy_r <= busy_nxt;
@@ -312,7 +347,7 @@ module qz_rob
       tail_valid_r <= tail_valid_nxt;
       cand_valid_r <= |eligible_nxt;
       cand_r <= cand_nxt;
-      cand_above_r <= cand_above_nxt;
+      succ_valid_r <= succ_valid_nxt;
       prio_r <= prio_nxt;
     end
   end
@@ -322,8 +357,10 @@ module qz_rob
     if (i_alloc_valid) begin
       id_r[alloc_entry]   <= i_alloc_id;
       meta_r[alloc_entry] <= i_alloc_meta;
-      pred_r[alloc_entry] <= alloc_tail;
       tail_r[i_alloc_id]  <= alloc_entry;
+    end
+    if (i_alloc_valid && alloc_linked) begin
+      succ_r[alloc_tail] <= alloc_entry;
     end
   end
 
@@ -463,6 +500,12 @@ module qz_rob
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       pick_fire |-> busy_r[cand_entry] && back_r[cand_entry] && eligible_now[cand_entry])
   else $error("entry read before it was eligible");
+
+  a_succ_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pick_fire && pick_succ_valid |->
+      busy_r[pick_succ] && !pred_done_r[pick_succ] && !release_r[pick_succ])
+  else $error("successor link of the pick names an entry that is not waiting for it");
 
   a_pick_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
