@@ -210,7 +210,7 @@ module qz_recovery
   // does not count as free.
   assign queue_empty = queue_valid_r == '0;
   assign queue_full = queue_valid_r == '1;
-  assign queue_last = $onehot(~queue_valid_r);
+  assign queue_last = $countones(~queue_valid_r) == 1;
   assign push = grant_any && !queue_full && !(queue_last && !grant_uncorr) &&
       !(i_drain && grant_drained);
 
