@@ -34,6 +34,7 @@ module fv_qz_recovery
   rec_wr_data_t o_wr_data;
   line_bcast_t o_blk;
   line_bcast_t o_iso_done;
+  hard_bit_t o_iso_bit;
   logic o_iso_busy;
   logic o_idle;
   mark_set_t o_mark_set;
@@ -67,11 +68,16 @@ module fv_qz_recovery
       .i_scrub_req_valid,
       .i_scrub_req,
       .i_scrub_req_ready(o_scrub_req_ready),
+      .i_rmw_req_refused  (o_rmw_req_refused),
+      .i_host_req_refused (o_host_req_refused),
+      .i_scrub_req_refused(o_scrub_req_refused),
       .i_rec_col        (o_rec_col),
       .i_rec_col_take,
       .i_blk            (o_blk),
       .i_iso_done       (o_iso_done),
-      .i_mark_set       (o_mark_set)
+      .i_iso_bit        (o_iso_bit),
+      .i_mark_set       (o_mark_set),
+      .i_events         (o_events)
   );
 
   // Every bank open on row 0, no device marked, T_WL of 1
@@ -91,16 +97,16 @@ module fv_qz_recovery
     else if (i_dec_valid && i_dec_line.src == SRC_RECOVERY) read_out_r <= 1'b0;
   end
 
-  // Zero read data, so that the data path folds away; requests to four
-  // lines of one bank, each port with its own source, and none in the first
-  // cycle after reset; no drain, or
-  // in the drain task no scrub request in drain; takes only of presented
-  // commands, and read data only for the engine's outstanding read
+  // Zero read data, so that the data path folds away; requests to eight
+  // lines of one bank, enough to fill the queue behind a running line, each
+  // port with its own source, and none in the first cycle after reset; no
+  // drain, or in the drain task no scrub request in drain; takes only of
+  // presented commands, and read data only for the engine's outstanding read
   always_comb begin
     if (init_r) assume (!i_rst_n);
     else assume (i_rst_n);
     assume (i_raw_line == '0 && i_dec_line.data == '0);
-    assume ((i_rmw_req.addr >> 2) == '0 && (i_host_req.addr >> 2) == '0 && (i_scrub_req.addr >> 2) == '0);
+    assume ((i_rmw_req.addr >> 3) == '0 && (i_host_req.addr >> 3) == '0 && (i_scrub_req.addr >> 3) == '0);
     assume (!first_r || !(i_rmw_req_valid || i_host_req_valid || i_scrub_req_valid));
     assume (i_rmw_req.src == ISO_SRC_RMW && i_host_req.src == ISO_SRC_HOST && i_scrub_req.src == ISO_SRC_SCRUB);
 `ifdef FV_DRAIN

@@ -48,6 +48,7 @@ module fv_qz_wq
   logic o_iso_req_valid;
   iso_req_t o_iso_req;
   logic [1:0] o_rank_pending;
+  line_bcast_t o_wr_issue;
 
   // Bank table of the row commands taken from this queue
   bank_state_t [NUM_BANK_IDX-1:0] i_bank_state;
@@ -57,6 +58,7 @@ module fv_qz_wq
   logic [WQ_IDX_W-1:0] i_fwd_req_slot;
   logic [TAG_W-1:0] i_fwd_req_tag;
   line_bcast_t i_iso_done;
+  hard_bit_t i_iso_bit;
   line_bcast_t i_blk;
   logic i_iso_busy;
   logic i_iso_req_refused;
@@ -113,6 +115,7 @@ module fv_qz_wq
     i_fwd_req_slot = '0;
     i_fwd_req_tag = '0;
     i_iso_done = '0;
+    i_iso_bit = '0;
     i_blk = '0;
     i_iso_busy = 1'b0;
     i_iso_req_refused = 1'b0;

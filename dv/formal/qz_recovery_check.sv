@@ -19,11 +19,16 @@ module qz_recovery_check
     input logic        i_scrub_req_valid,
     input iso_req_t    i_scrub_req,
     input logic        i_scrub_req_ready,
+    input logic        i_rmw_req_refused,
+    input logic        i_host_req_refused,
+    input logic        i_scrub_req_refused,
     input aux_col_t    i_rec_col,
     input logic        i_rec_col_take,
     input line_bcast_t i_blk,
     input line_bcast_t i_iso_done,
-    input mark_set_t   i_mark_set
+    input hard_bit_t   i_iso_bit,
+    input mark_set_t   i_mark_set,
+    input subch_events_t i_events
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
@@ -40,9 +45,18 @@ module qz_recovery_check
 
   logic [2:0] take;
   dram_addr_t [2:0] take_addr;
+  logic [2:0] take_uncorr;
+  logic [2:0] refused;
   logic [2:0] match;
   logic [2:0] take_new;
-  logic start, start_bad, done_bad, blk_bad, two_new;
+  logic [2:0] dropped;
+  logic start, start_bad, done_bad, blk_bad, two_new, refused_bad;
+  logic hard_early, hard_bit_bad;
+
+  // New lines that find one entry free, read only by the proof's covers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic last_refused, last_taken;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Requests taken in this cycle, highest priority first
   always_comb begin
@@ -52,19 +66,29 @@ module qz_recovery_check
     take_addr[0] = i_rmw_req.addr;
     take_addr[1] = i_host_req.addr;
     take_addr[2] = i_scrub_req.addr;
+    take_uncorr[0] = i_rmw_req.uncorr;
+    take_uncorr[1] = i_host_req.uncorr;
+    take_uncorr[2] = i_scrub_req.uncorr;
+    refused[0] = i_rmw_req_refused;
+    refused[1] = i_host_req_refused;
+    refused[2] = i_scrub_req_refused;
   end
 
   // Release the running line, start the oldest queued one when its block
   // rises, then queue each taken line that matches neither the queue before
-  // this cycle nor a running line that is not released in this cycle. Scrub
-  // lines are dropped in drain, and any line when the queue is full.
+  // this cycle nor a running line that is not released in this cycle. Host
+  // and scrub lines are dropped in drain, any line when the queue is full,
+  // and a line without uncorr when only the last entry is free.
   always_comb begin
     queue_nxt = queue_r;
     count_nxt = count_r;
     run_valid_nxt = run_valid_r;
     run_addr_nxt = run_addr_r;
     take_new = '0;
+    dropped = '0;
     match = '0;
+    last_refused = 1'b0;
+    last_taken = 1'b0;
 
     done_bad = i_iso_done.valid && !(run_valid_r && i_iso_done.addr == run_addr_r);
     if (i_iso_done.valid) run_valid_nxt = 1'b0;
@@ -88,14 +112,27 @@ module qz_recovery_check
     for (int p = 0; p < 3; p++) begin
       if (take[p] && !match[p]) begin
         take_new[p] = 1'b1;
-        if (int'(count_nxt) < QUEUE_DEPTH && !(i_drain && p == 2)) begin
+        if (int'(count_nxt) == QUEUE_DEPTH - 1 && !(i_drain && p != 0)) begin
+          last_refused = !take_uncorr[p];
+          last_taken = take_uncorr[p];
+        end
+        if ((int'(count_nxt) < QUEUE_DEPTH - 1 || (int'(count_nxt) == QUEUE_DEPTH - 1 && take_uncorr[p])) &&
+            !(i_drain && p != 0)) begin
           queue_nxt[count_nxt] = take_addr[p];
           count_nxt = count_nxt + 1'b1;
+        end else begin
+          dropped[p] = 1'b1;
         end
       end
     end
 
     two_new = (take_new[0] && take_new[1]) || (take_new[0] && take_new[2]) || (take_new[1] && take_new[2]);
+    refused_bad = refused != dropped;
+
+    // The hard-fault event steps with the end of its isolation, and a nonzero
+    // column comes only with a hard single-bit result
+    hard_early = i_events.hard_bit && !i_iso_done.valid;
+    hard_bit_bad = i_iso_done.valid && i_iso_bit.column != '0 && !i_events.hard_bit;
   end
 
   always_ff @(posedge i_clk) begin
@@ -124,12 +161,17 @@ module qz_recovery_check
     if (i_rst_n && checking_r) begin
       assert (!done_bad);
       assert (!two_new);
+      assert (!refused_bad);
+      assert (!hard_early);
+      assert (!hard_bit_bad);
       assert (!i_iso_done.valid || !i_blk.valid);
       assert (!start_bad);
       assert (!blk_bad);
       assert (!(i_rec_col.valid && i_rec_col_take) || (i_blk.valid && i_blk.addr == i_rec_col.addr));
       assert (!i_mark_set.valid || (!marked_r && i_blk.valid));
       cover (i_iso_done.valid);
+      cover (last_refused);
+      cover (last_taken);
     end
   end
 `else
@@ -140,6 +182,18 @@ module qz_recovery_check
   a_one_new_line :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) checking_r |-> !two_new)
   else $error("two new isolation lines taken in one cycle");
+
+  a_refused_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) checking_r |-> !refused_bad)
+  else $error("refused %b with lines dropped %b", refused, dropped);
+
+  a_hard_event_at_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !hard_early)
+  else $error("hard-fault event outside the release cycle");
+
+  a_hard_event_column :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !hard_bit_bad)
+  else $error("hard-bit column %h at a release without the hard-fault event", i_iso_bit.column);
 
   a_done_unblocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_iso_done.valid |-> !i_blk.valid)

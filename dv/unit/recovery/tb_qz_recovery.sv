@@ -59,7 +59,15 @@ module tb_qz_recovery;
   typedef struct {
     dram_addr_t addr;
     bit         scrub;
+    bit         uncorr;
   } iso_entry_t;
+
+  // Kinds of refusal
+  typedef enum int {
+    REFUSED_FULL,
+    REFUSED_DRAIN,
+    REFUSED_RESERVED
+  } refusal_e;
 
   typedef struct {
     longint       cycle;
@@ -111,6 +119,7 @@ module tb_qz_recovery;
   line_raw_t                        raw_line;
   line_bcast_t                      blk;
   line_bcast_t                      iso_done;
+  hard_bit_t                        iso_bit;
   logic                             iso_busy;
   logic                             engine_idle;
   mark_set_t                        mark_set;
@@ -160,6 +169,7 @@ module tb_qz_recovery;
   bit                               exp_mark;
   int                               exp_mark_device;
   bit                               exp_hard;
+  hard_bit_t                        exp_iso_bit;
   bit                               exp_scrub_event;
   rec_wr_data_t                     exp_restore;
   int                               marks_seen;
@@ -180,7 +190,8 @@ module tb_qz_recovery;
   int                               alias_seen       [         2];
   int                               merges;
   int                               drops;
-  int                               refusals         [         2];
+  int                               refusals         [         3];
+  int                               last_entry_takes;
   int                               isolations;
 
   qz_recovery #(
@@ -216,6 +227,7 @@ module tb_qz_recovery;
       .i_raw_line       (raw_line),
       .o_blk            (blk),
       .o_iso_done       (iso_done),
+      .o_iso_bit        (iso_bit),
       .o_iso_busy       (iso_busy),
       .o_idle           (engine_idle),
       .o_mark_set       (mark_set),
@@ -424,6 +436,7 @@ module tb_qz_recovery;
 
     exp_mark    = 1'b0;
     exp_hard    = 1'b0;
+    exp_iso_bit = '0;
     exp_restore = '0;
     poison      = 1'b0;
     if (fail_count == 0) begin
@@ -475,6 +488,11 @@ module tb_qz_recovery;
       rec        = line_record(LOG_DEV_MARKED, run.addr);
       rec.device = DEVICE_W'(exp_mark_device);
       exp_log_q.push_back(rec);
+    end
+    // Name the failing bit at the end only when step 2 corrected it
+    if (exp_hard && single && corrected_bit == fail_bit) begin
+      exp_iso_bit.beat   = BEAT_IDX_W'(fail_bit / BEAT_BITS);
+      exp_iso_bit.column = bit_syndrome(fail_bit % BEAT_BITS);
     end
     if (exp_hard) begin
       rec          = line_record(LOG_HARD_BIT, run.addr);
@@ -631,6 +649,7 @@ module tb_qz_recovery;
         scrub_seen      = 0;
         exp_mark        = 1'b0;
         exp_hard        = 1'b0;
+        exp_iso_bit     = '0;
         exp_scrub_event = 1'b0;
         isolations++;
         exp_log_q.push_back(line_record(LOG_ISO_START, run.addr));
@@ -764,6 +783,7 @@ module tb_qz_recovery;
       end
       hard_seen += int'(events.hard_bit);
       scrub_seen += int'(events.scrub_fix);
+      record(!events.hard_bit || iso_done.valid, "hard-bit event outside the release cycle");
       if ((events.hard_bit || events.scrub_fix) && !run_valid) begin
         record(1'b0, "event outside an isolation");
       end
@@ -788,6 +808,16 @@ module tb_qz_recovery;
                "%0d marks, expected %0d", marks_seen, exp_mark));
         record(hard_seen == int'(exp_hard) && scrub_seen == int'(exp_scrub_event), $sformatf(
                "hard-bit events %0d, scrub events %0d", hard_seen, scrub_seen));
+        record(events.hard_bit == exp_hard, $sformatf(
+               "hard-bit event %0b in the release cycle, expected %0b", events.hard_bit, exp_hard));
+        record(exp_iso_bit.column != '0 ? iso_bit == exp_iso_bit : iso_bit.column == '0, $sformatf(
+               "hard bit beat %0d column %02h at the end of %s, expected beat %0d column %02h",
+               iso_bit.beat,
+               iso_bit.column,
+               exp_result.name(),
+               exp_iso_bit.beat,
+               exp_iso_bit.column
+               ));
         result_count[int'(exp_result)]++;
         run_valid = 1'b0;
         if (auto_unmark) begin
@@ -814,13 +844,22 @@ module tb_qz_recovery;
           end else begin
             record(!merged_new, "two requests queued in one cycle");
             merged_new = 1'b1;
-            if (model_q.size() < QUEUE_DEPTH && !(drain && p == 2)) begin
-              model_q.push_back('{addr: req[p].addr, scrub: p == 2});
-            end else begin
-              drops++;
+
+            // The last free entry is kept for lines read uncorrectable twice
+            if (drain && p != 0) begin
               refuse = 1'b1;
-              refusals[int'(model_q.size() < QUEUE_DEPTH)]++;
+              refusals[REFUSED_DRAIN]++;
+            end else if (model_q.size() >= QUEUE_DEPTH) begin
+              refuse = 1'b1;
+              refusals[REFUSED_FULL]++;
+            end else if (model_q.size() == QUEUE_DEPTH - 1 && !req[p].uncorr) begin
+              refuse = 1'b1;
+              refusals[REFUSED_RESERVED]++;
+            end else begin
+              if (model_q.size() == QUEUE_DEPTH - 1) last_entry_takes++;
+              model_q.push_back('{addr: req[p].addr, scrub: p == 2, uncorr: req[p].uncorr});
             end
+            if (refuse) drops++;
           end
         end else if (req_valid[p] && !match[p] && !merged_new) begin
           record(1'b0, $sformatf("request on port %0d refused with no other taken", p));
@@ -845,8 +884,9 @@ module tb_qz_recovery;
           iso_entry_t entry;
           entry = port_q[p].pop_front();
           req_valid[p] <= 1'b1;
-          req[p].addr  <= entry.addr;
-          req[p].src   <= p == 0 ? ISO_SRC_RMW : p == 1 ? ISO_SRC_HOST : ISO_SRC_SCRUB;
+          req[p].addr   <= entry.addr;
+          req[p].src    <= p == 0 ? ISO_SRC_RMW : p == 1 ? ISO_SRC_HOST : ISO_SRC_SCRUB;
+          req[p].uncorr <= entry.uncorr;
         end else begin
           req_valid[p] <= 1'b0;
         end
@@ -934,8 +974,8 @@ module tb_qz_recovery;
     store[key_of(addr)][position] = !store[key_of(addr)][position];
   endfunction
 
-  task automatic request(int port, dram_addr_t addr);
-    port_q[port].push_back('{addr: addr, scrub: port == 2});
+  task automatic request(int port, dram_addr_t addr, bit uncorr = 1'b0);
+    port_q[port].push_back('{addr: addr, scrub: port == 2, uncorr: uncorr});
   endtask
 
   task automatic wait_idle(string what);
@@ -1251,7 +1291,7 @@ module tb_qz_recovery;
           end
         end
       end
-      request(port, pool[line]);
+      request(port, pool[line], next_random() % 3 == 0);
       repeat (next_random() % 40) @(posedge clk);
     end
     wait_idle("random requests");
@@ -1270,7 +1310,7 @@ module tb_qz_recovery;
     request(1, first);
     while (!run_valid) @(posedge clk);
 
-    // Eight new lines while the first one runs: four queue, four are dropped
+    // Eight new lines while the first one runs: the queue fills and the rest are refused
     drops_before = drops;
     for (int i = 0; i < 8; i++) begin
       addr = random_addr();
@@ -1290,22 +1330,88 @@ module tb_qz_recovery;
     clear_marks();
   endtask
 
-  // New scrub requests are dropped during a drain, the others finish
+  // Offer one request on the host port and wait until the engine takes it
+  task automatic offer(dram_addr_t addr, bit uncorr);
+    request(1, addr, uncorr);
+    while (port_q[1].size() != 0) @(posedge clk);
+    @(posedge clk);
+    while (req_valid[1] && !req_ready[1]) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  // The last free entry of the queue takes only lines read uncorrectable twice
+  task automatic run_reserve();
+    dram_addr_t lines[7];
+    int reserved_before;
+    int full_before;
+    int last_before;
+    int merges_before;
+    $display("reserve: the last free entry is kept for uncorrectable lines");
+    for (int i = 0; i < 7; i++) begin
+      lines[i] = random_addr();
+      set_line(lines[i], no_fault(), random_line());
+      flip(lines[i], int'(next_random() % LINE_BEAT_BITS));
+    end
+    reserved_before = refusals[REFUSED_RESERVED];
+    full_before     = refusals[REFUSED_FULL];
+    last_before     = last_entry_takes;
+    merges_before   = merges;
+
+    // Hold the scheduler so that the first isolation keeps running
+    take_percent = 0;
+    offer(lines[0], 1'b0);
+    while (!run_valid) @(posedge clk);
+
+    // Queue three corrected lines and see the fourth refused
+    for (int i = 1; i <= 3; i++) offer(lines[i], 1'b0);
+    record(model_q.size() == 3, $sformatf("%0d lines queued, expected 3", model_q.size()));
+    offer(lines[4], 1'b0);
+    record(refusals[REFUSED_RESERVED] == reserved_before + 1,
+           "corrected line with one entry free not refused");
+
+    // Merge a corrected request for a queued line
+    offer(lines[2], 1'b0);
+    record(merges == merges_before + 1, "request for a queued line not merged");
+
+    // Queue an uncorrectable line in the last entry, and see the next one find the queue full
+    offer(lines[5], 1'b1);
+    record(last_entry_takes == last_before + 1, "uncorrectable line refused the last entry");
+    offer(lines[6], 1'b1);
+    record(refusals[REFUSED_FULL] == full_before + 1, "uncorrectable line with the queue full not refused");
+    take_percent = 60;
+    wait_idle("reserve");
+  endtask
+
+  // Queued isolations finish in a drain, and only RMW requests are taken
   task automatic run_drain();
     dram_addr_t addr;
     int count_before;
-    $display("drain: queued isolations finish, scrub requests are dropped");
-    count_before = isolations;
+    int refused_before;
+    $display("drain: queued isolations finish, host and scrub requests are refused");
+    count_before   = isolations;
+    refused_before = refusals[REFUSED_DRAIN];
+
+    // Queue two lines before the drain, with the scheduler held
+    take_percent = 0;
+    for (int i = 0; i < 2; i++) begin
+      addr = random_addr();
+      set_line(addr, no_fault(), random_line());
+      flip(addr, int'(next_random() % LINE_BEAT_BITS));
+      offer(addr, 1'b0);
+    end
     drain = 1'b1;
     for (int i = 0; i < 3; i++) begin
       addr = random_addr();
       set_line(addr, no_fault(), random_line());
       flip(addr, int'(next_random() % LINE_BEAT_BITS));
-      request(i, addr);
+      request(i, addr, 1'b1);
     end
+    take_percent = 60;
     wait_idle("drain");
-    record(isolations == count_before + 2, $sformatf(
-           "%0d isolations in the drain, expected 2", isolations - count_before));
+    record(isolations == count_before + 3, $sformatf(
+           "%0d isolations in the drain, expected 3", isolations - count_before));
+    record(refusals[REFUSED_DRAIN] == refused_before + 2, $sformatf(
+           "%0d requests refused in the drain, expected 2", refusals[REFUSED_DRAIN] - refused_before));
     drain = 1'b0;
   endtask
 
@@ -1393,7 +1499,8 @@ module tb_qz_recovery;
     soft_mark_device = 0;
     merges           = 0;
     drops            = 0;
-    refusals         = '{0, 0};
+    refusals         = '{0, 0, 0};
+    last_entry_takes = 0;
     isolations       = 0;
     for (int i = 0; i < 8; i++) begin
       result_count[i] = 0;
@@ -1415,6 +1522,7 @@ module tb_qz_recovery;
 
     run_directed();
     run_queue();
+    run_reserve();
 
     // Random traffic over the range of T_WL, take rates and bank moves
     for (int round = 0; round < 4; round++) begin
@@ -1462,9 +1570,13 @@ module tb_qz_recovery;
              alias_seen[0], alias_seen[1]);
     record(alias_seen[0] != 0 && alias_seen[1] != 0,
            "a correction outside a failing device was never written back or poisoned");
-    $display("refused: %0d with the queue full, %0d scrub requests in the drain", refusals[0],
-             refusals[1]);
-    record(refusals[0] != 0 && refusals[1] != 0, "a kind of refusal was never seen");
+    $display(
+        "refused: %0d with the queue full, %0d host and scrub requests in the drain, %0d corrected lines with one entry free",
+        refusals[REFUSED_FULL], refusals[REFUSED_DRAIN], refusals[REFUSED_RESERVED]);
+    record(refusals[REFUSED_FULL] != 0 && refusals[REFUSED_DRAIN] != 0 &&
+               refusals[REFUSED_RESERVED] != 0, "a kind of refusal was never seen");
+    $display("%0d uncorrectable lines took the last free entry", last_entry_takes);
+    record(last_entry_takes != 0, "no uncorrectable line took the last free entry");
     if (failed != 0) begin
       finish_run();
     end

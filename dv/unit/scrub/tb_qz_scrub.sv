@@ -108,6 +108,7 @@ module tb_qz_scrub;
   int                                    round_start;
   bit                                    req_valid;
   dram_addr_t                            req_addr;
+  bit                                    req_uncorr;
   int                                    req_owner;
   bit                                    refused_bit    [   NUM_RANKS];
 
@@ -127,6 +128,7 @@ module tb_qz_scrub;
   int                                    passes;
   int                                    retries;
   int                                    requests;
+  int                                    uncorr_requests;
   int                                    refused;
   int                                    engine_refused;
   int                                    accepted;
@@ -260,8 +262,9 @@ module tb_qz_scrub;
 
   // Ask for an isolation and wait until the engine takes the request; a
   // request that finds the register busy is refused at once. A wait decided
-  // in the cycle of an event that would end it ends at once.
-  function automatic void ask_isolation(int rank);
+  // in the cycle of an event that would end it ends at once. A line read
+  // uncorrectable twice asks with uncorr set.
+  function automatic void ask_isolation(int rank, bit uncorr);
     bit line_end;
     bit again;
     bit busy;
@@ -269,10 +272,12 @@ module tb_qz_scrub;
     line_end = iso_done.valid && iso_done.addr == line_of(rank);
     again    = line_end || (mark_set.valid && int'(mark_set.rank) == rank) || (iso_done.valid && busy);
     if (!busy) begin
-      req_valid = 1'b1;
-      req_addr  = line_of(rank);
-      req_owner = rank;
+      req_valid  = 1'b1;
+      req_addr   = line_of(rank);
+      req_uncorr = uncorr;
+      req_owner  = rank;
       requests++;
+      if (uncorr) uncorr_requests++;
     end else begin
       refused++;
     end
@@ -336,7 +341,7 @@ module tb_qz_scrub;
     end
     case (verdict)
       VERDICT_CORRECTED: begin
-        if (!erasure) ask_isolation(rank);
+        if (!erasure) ask_isolation(rank, 1'b0);
         else advance(rank);
       end
       VERDICT_UNCORR: begin
@@ -346,7 +351,7 @@ module tb_qz_scrub;
           want_since[rank] = cycle;
           retries++;
         end else begin
-          ask_isolation(rank);
+          ask_isolation(rank, 1'b1);
         end
       end
       default: advance(rank);
@@ -462,6 +467,14 @@ module tb_qz_scrub;
              addr_name(
                  req_addr
              )
+             ));
+      record(iso_req.uncorr == req_uncorr, $sformatf(
+             "isolation request for %s with uncorr %0b, expected %0b",
+             addr_name(
+                 iso_req.addr
+             ),
+             iso_req.uncorr,
+             req_uncorr
              ));
     end
     record(pass == pass_due, $sformatf("pass event %0d, expected %0d", pass, pass_due));
@@ -863,6 +876,8 @@ module tb_qz_scrub;
     push_verdict(VERDICT_CORRECTED, 1'b0);
     while (verdict_q.size() > 0) wait_cycles(1);
     wait_round();
+    record(uncorr_requests > 0 && uncorr_requests < requests,
+           "uncorrectable pair and correction did not ask with and without uncorr");
 
     // A request that finds the register taken waits for the next end
     p_iso_ready = 0;
@@ -950,6 +965,7 @@ module tb_qz_scrub;
     passes    = 0;
     retries   = 0;
     requests  = 0;
+    uncorr_requests = 0;
     refused   = 0;
     rng_state = SEED;
     if ($value$plusargs("seed=%d", rng_state)) begin
@@ -993,6 +1009,9 @@ module tb_qz_scrub;
              accepted, engine_refused, line_releases, rank_releases, end_releases, stranded_releases);
     record(quick_starts > 0 && starved_pres > 0 && retries > 0 && refused > 0,
            "a scrub path was never taken");
+    $display("%0d of %0d isolation requests with uncorr", uncorr_requests, requests);
+    record(uncorr_requests > 0 && uncorr_requests < requests,
+           "isolation requests were never both with and without uncorr");
     record(accepted > 0 && engine_refused > 0 && line_releases > 0 && rank_releases > 0
            && end_releases > 0, "a wait path was never taken");
     $display("%0d passed, %0d failed", passed, failed);

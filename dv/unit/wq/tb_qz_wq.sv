@@ -38,6 +38,8 @@ module tb_qz_wq;
     bit           refused;
     bit           was_waiting;
     bit           verified;
+    hard_bit_t    hard;
+    int           rewaits;
     int           fwd_pending;
     int           slot;
     int           alloc_cycle;
@@ -82,6 +84,7 @@ module tb_qz_wq;
     bit         held;
     verdict_e   verdict;
     bit         erasure;
+    hard_bit_t  corrected;
     line_data_t data;
   endclass
 
@@ -162,6 +165,7 @@ module tb_qz_wq;
   logic                           iso_req_refused;
   iso_req_t                       iso_req;
   line_bcast_t                    iso_done;
+  hard_bit_t                      iso_bit;
   mark_set_t                      mark_set;
   logic                           iso_busy;
   line_bcast_t                    blk;
@@ -203,6 +207,9 @@ module tb_qz_wq;
   int                             p_stray_iso;
   int                             iso_min;
   int                             iso_max;
+  int                             p_iso_hard;
+  bit                             iso_bit_fixed;
+  hard_bit_t                      iso_bit_next;
 
   // Model state
   entry_c                         entries         [           $];
@@ -227,6 +234,7 @@ module tb_qz_wq;
   // Isolation request register as the specification gives it
   bit                             req_valid;
   dram_addr_t                     req_addr;
+  bit                             req_uncorr;
   entry_c                         req_owner;
 
   // Recovery stand-in: isolations run one at a time, each blocking its line
@@ -280,6 +288,10 @@ module tb_qz_wq;
   int                             stranded_releases;
   int                             verified_fills;
   int                             verified_poison;
+  int                             verified_rewaits;
+  int                             rewait_poison;
+  int                             hard_forgets;
+  int                             uncorr_requests;
   int                             erasure_fills;
   int                             done_races;
   int                             blocked_checks;
@@ -345,6 +357,7 @@ module tb_qz_wq;
       .i_iso_req_refused(iso_req_refused),
       .o_iso_req        (iso_req),
       .i_iso_done       (iso_done),
+      .i_iso_bit        (iso_bit),
       .i_mark_set       (mark_set),
       .i_blk            (blk)
   );
@@ -381,6 +394,31 @@ module tb_qz_wq;
       line[w*32+:32] = rnd();
     end
     return line;
+  endfunction
+
+  // Beat and H column of a corrected bit; a column is never 0
+  function automatic hard_bit_t random_bit();
+    hard_bit_t bit_found;
+    bit_found.beat   = BEAT_IDX_W'(rnd());
+    bit_found.column = SYNDROME_W'(pick(1, (1 << SYNDROME_W) - 1));
+    return bit_found;
+  endfunction
+
+  // A corrected bit for a verified read: its hard bit, a bit that shares
+  // the beat or the column of it, or any bit
+  function automatic hard_bit_t near_bit(hard_bit_t hard);
+    hard_bit_t bit_found;
+    int kind;
+    kind = pick(0, 3);
+    bit_found = hard;
+    if (hard.column == '0 || kind == 3) begin
+      bit_found = random_bit();
+    end else if (kind == 1) begin
+      while (bit_found.column == hard.column) bit_found.column = random_bit().column;
+    end else if (kind == 2) begin
+      while (bit_found.beat == hard.beat) bit_found.beat = BEAT_IDX_W'(rnd());
+    end
+    return bit_found;
   endfunction
 
   function automatic line_strb_t random_strb();
@@ -597,6 +635,7 @@ module tb_qz_wq;
       ret.verdict = chance(20) ? VERDICT_CORRECTED : VERDICT_CLEAN;
     end
     ret.erasure   = ret.verdict == VERDICT_CORRECTED && chance(p_erasure);
+    ret.corrected = entry.verified ? near_bit(entry.hard) : random_bit();
     if (ret.verdict == VERDICT_UNCORR) begin
       ret.data = random_line();
     end else begin
@@ -611,16 +650,20 @@ module tb_qz_wq;
   endfunction
 
   // Ask for an isolation of the entry's line and wait; a request that finds
-  // the register busy is refused at once
-  function automatic void ask_isolation(entry_c entry);
+  // the register busy is refused at once. Starting a wait clears the
+  // verification of an earlier one.
+  function automatic void ask_isolation(entry_c entry, bit uncorr);
     entry.rmw_wait = 1'b1;
+    entry.verified = 1'b0;
     iso_waits++;
     if (!req_valid) begin
       req_valid      = 1'b1;
       req_addr       = entry.addr;
+      req_uncorr     = uncorr;
       req_owner      = entry;
       entry.refused  = 1'b0;
       iso_requests++;
+      if (uncorr) uncorr_requests++;
     end else begin
       entry.refused = 1'b1;
       iso_refused++;
@@ -647,13 +690,24 @@ module tb_qz_wq;
       case (ret.verdict)
         VERDICT_CLEAN: fill_entry(entry, ret.data, 1'b0);
         VERDICT_POISON: fill_entry(entry, ret.data, 1'b1);
+        // A verified read is released only at the hard bit of its isolation,
+        // and waits again at most twice; a third wait fills the entry poisoned
         VERDICT_CORRECTED: begin
-          if (ret.erasure || entry.verified) begin
+          if (ret.erasure) begin
             fill_entry(entry, ret.data, 1'b0);
-            if (entry.verified) verified_fills++;
-            else erasure_fills++;
+            erasure_fills++;
+          end else if (entry.verified && entry.hard.column != '0 && ret.corrected == entry.hard) begin
+            fill_entry(entry, ret.data, 1'b0);
+            verified_fills++;
+          end else if (entry.verified && entry.rewaits == 2) begin
+            fill_entry(entry, ret.data, 1'b1);
+            rewait_poison++;
           end else begin
-            ask_isolation(entry);
+            if (entry.verified) begin
+              entry.rewaits++;
+              verified_rewaits++;
+            end
+            ask_isolation(entry, 1'b0);
           end
         end
         default: begin
@@ -663,7 +717,7 @@ module tb_qz_wq;
             fill_entry(entry, ret.data, 1'b1);
             verified_poison++;
           end else begin
-            ask_isolation(entry);
+            ask_isolation(entry, 1'b1);
           end
         end
       endcase
@@ -694,7 +748,10 @@ module tb_qz_wq;
       entries[i].rmw_wait  = 1'b0;
       entries[i].rmw_retry = 1'b0;
       entries[i].refused   = 1'b0;
-      if (line_end) entries[i].verified = 1'b1;
+      if (line_end) begin
+        entries[i].verified = 1'b1;
+        entries[i].hard     = iso_bit;
+      end
     end
   endfunction
 
@@ -915,6 +972,14 @@ module tb_qz_wq;
                  req_addr
              )
              ));
+      record(iso_req.uncorr == req_uncorr, $sformatf(
+             "isolation request for %s with uncorr %0b, expected %0b",
+             addr_name(
+                 iso_req.addr
+             ),
+             iso_req.uncorr,
+             req_uncorr
+             ));
     end
 
     // A line blocked since the last cycle has no column candidate
@@ -1080,6 +1145,16 @@ module tb_qz_wq;
       if (dec_valid && dec_line.src == SRC_RMW) model_fill(ret_cur);
       if (wr_valid && wr_ready) model_write(wr_line);
       model_release(stranded);
+
+      // Forget the hard bit of every entry whose line is blocked
+      if (blk.valid) begin
+        foreach (entries[i]) begin
+          if (entries[i].state != GONE && entries[i].addr == blk.addr && entries[i].hard.column != '0) begin
+            entries[i].hard = '0;
+            hard_forgets++;
+          end
+        end
+      end
       if (fwd_req_valid && fwd_req_ready) model_fwd_accept(fwd_cur);
 
       check_returns();
@@ -1176,6 +1251,7 @@ module tb_qz_wq;
     dec_valid       = 1'b0;
     ap_bank         = -1;
     iso_done        = '0;
+    iso_bit         = random_bit();
     mark_set        = '0;
     if (!rst_n) begin
       wr_valid      = 1'b0;
@@ -1252,13 +1328,15 @@ module tb_qz_wq;
         dec_line.verdict  = ret_cur.verdict;
         dec_line.erasure  = ret_cur.erasure;
         dec_line.rank     = ret_cur.entry.addr.rank;
-        dec_line.err_beat = BEAT_IDX_W'(rnd());
+        dec_line.err_beat = ret_cur.corrected.beat;
+        dec_line.err_syndrome = ret_cur.corrected.column;
         dec_line.data     = ret_cur.data;
         last_ret          = cycle;
         if (done_with_return) begin
           done_with_return = 1'b0;
           iso_done.valid   = 1'b1;
           iso_done.addr    = done_with_return_addr;
+          iso_bit          = end_bit();
           done_races++;
         end
       end else if (chance(p_host_ret)) begin
@@ -1327,6 +1405,16 @@ module tb_qz_wq;
     iso_busy = iso_running || iso_q.size() > 0 || iso_done.valid;
   endfunction
 
+  // Hard bit of an ending isolation: the one a test set, or a hard
+  // single-bit fault at random, or none
+  function automatic hard_bit_t end_bit();
+    hard_bit_t bit_found;
+    if (iso_bit_fixed) return iso_bit_next;
+    bit_found = random_bit();
+    if (!chance(p_iso_hard)) bit_found.column = '0;
+    return bit_found;
+  endfunction
+
   // Isolations: block the line, hold it, then release it with the end broadcast
   function automatic void drive_recovery();
     iso_req_ready   = chance(p_iso_ready);
@@ -1342,6 +1430,7 @@ module tb_qz_wq;
         blk            = '0;
         iso_done.valid = 1'b1;
         iso_done.addr  = iso_line;
+        iso_bit        = end_bit();
       end
     end else if (iso_q.size() > 0) begin
       iso_line    = iso_q.pop_front();
@@ -1384,6 +1473,8 @@ module tb_qz_wq;
     p_stray_iso   = 1;
     iso_min       = 4;
     iso_max       = 60;
+    p_iso_hard    = 60;
+    iso_bit_fixed = 1'b0;
     set_age_cap(AGE_CAP);
   endtask
 
@@ -1845,15 +1936,22 @@ module tb_qz_wq;
     end
   endtask
 
-  // Give a held RMW return its verdict and let it come back
-  task automatic release_return(entry_c entry, verdict_e verdict, bit erasure);
+  // Give a held RMW return its verdict and let it come back. A correction
+  // with no bit given corrects a bit other than the entry's hard bit.
+  task automatic release_return(entry_c entry, verdict_e verdict, bit erasure,
+                                hard_bit_t corrected = '0);
     line_key_t key;
     key = entry.addr;
     while (!entry.rmw_out) wait_cycles(1);
+    if (corrected.column == '0) begin
+      corrected = random_bit();
+      while (corrected == entry.hard) corrected = random_bit();
+    end
     foreach (ret_q[i]) begin
       if (ret_q[i].entry == entry) begin
-        ret_q[i].verdict = verdict;
-        ret_q[i].erasure = erasure;
+        ret_q[i].verdict   = verdict;
+        ret_q[i].erasure   = erasure;
+        ret_q[i].corrected = corrected;
         if (verdict == VERDICT_UNCORR) begin
           ret_q[i].data = random_line();
         end else begin
@@ -1870,6 +1968,98 @@ module tb_qz_wq;
     while (req_valid || iso_q.size() != 0 || iso_running) wait_cycles(1);
   endtask
 
+  // End the isolations of a line with the given hard bit
+  task automatic isolate(entry_c entry, hard_bit_t hard);
+    iso_bit_next = hard;
+    p_iso_ready  = 100;
+    wait_isolations();
+    p_iso_ready = 0;
+    record(entry.verified && entry.hard == hard, $sformatf(
+           "RMW read of %s not verified with beat %0d column %02h", addr_name(entry.addr), hard.beat,
+           hard.column));
+  endtask
+
+  // Start an RMW read of a line whose first read is a provisional correction
+  task automatic start_wait(dram_addr_t line, int byte_index, output entry_c entry);
+    wr_q.push_back(make_req(line, byte_strb(byte_index), cycle));
+    wait_written();
+    entry = open_entry(line);
+    release_return(entry, VERDICT_CORRECTED, 1'b0);
+    record(entry.rmw_wait && req_valid && !req_uncorr, "first correction did not ask without uncorr");
+  endtask
+
+  // Check that a verified read waited again and asked without uncorr
+  function automatic void check_rewait(entry_c entry, string what);
+    record(entry.rmw_wait && !entry.verified && !entry.filled && req_valid && !req_uncorr, $sformatf(
+           "verified read %s did not wait and ask again", what));
+  endfunction
+
+  // A verified RMW read is released only at the bit that its isolation found,
+  // and waits again at most twice
+  task automatic run_rmw_rewait(dram_addr_t line_a, dram_addr_t line_b, dram_addr_t line_c);
+    entry_c entry;
+    hard_bit_t hard_b;
+    hard_bit_t hard_c;
+    hard_bit_t other;
+    int rewaits_before;
+    int requests_before;
+    int forgets_before;
+    $display("[%0d]   verified RMW reads that correct another bit", cycle);
+    hard_b          = '{beat: 4'd7, column: 8'h91};
+    hard_c          = '{beat: 4'd12, column: 8'h2e};
+    rewaits_before  = verified_rewaits;
+
+    // Correct another column of the hard beat, then the hard column in another
+    // beat, then wait a third time, which fills the entry poisoned
+    start_wait(line_a, 11, entry);
+    isolate(entry, hard_b);
+    other        = hard_b;
+    other.column = 8'h92;
+    release_return(entry, VERDICT_CORRECTED, 1'b0, other);
+    check_rewait(entry, "with another column of the hard beat");
+    isolate(entry, hard_b);
+    other      = hard_b;
+    other.beat = 4'd8;
+    release_return(entry, VERDICT_CORRECTED, 1'b0, other);
+    check_rewait(entry, "with the hard column in another beat");
+    requests_before = iso_requests;
+    isolate(entry, hard_b);
+    release_return(entry, VERDICT_CORRECTED, 1'b0, other);
+    record(entry.filled && entry.rmw_poison && !req_valid && iso_requests == requests_before,
+           "third wait of a verified read did not fill the entry poisoned without a request");
+
+    // Release nothing after an isolation without a hard bit, or at the hard
+    // bit of an earlier isolation, and fill at the bit of its own isolation
+    start_wait(line_b, 12, entry);
+    isolate(entry, '{beat: hard_b.beat, column: 8'h00});
+    release_return(entry, VERDICT_CORRECTED, 1'b0, hard_b);
+    check_rewait(entry, "after an isolation without a hard bit");
+    isolate(entry, hard_c);
+    release_return(entry, VERDICT_CORRECTED, 1'b0, hard_b);
+    check_rewait(entry, "at the hard bit of an earlier isolation");
+    isolate(entry, hard_c);
+    release_return(entry, VERDICT_CORRECTED, 1'b0, hard_c);
+    record(entry.filled && !entry.rmw_poison && !entry.rmw_wait,
+           "verified read at the hard bit of its isolation did not fill");
+
+    // Forget the hard bit when another isolation of the line starts after the
+    // one that verified the read
+    forgets_before = hard_forgets;
+    start_wait(line_c, 13, entry);
+    isolate(entry, hard_c);
+    iso_q.push_back(line_c);
+    wait_isolations();
+    record(hard_forgets == forgets_before + 1, "block of its line did not clear the hard bit");
+    release_return(entry, VERDICT_CORRECTED, 1'b0, hard_c);
+    check_rewait(entry, "after another isolation of its line");
+    isolate(entry, hard_c);
+    release_return(entry, VERDICT_CORRECTED, 1'b0, hard_c);
+    record(entry.filled && !entry.rmw_poison && !entry.rmw_wait,
+           "verified read after a new isolation of its line did not fill");
+    record(verified_rewaits == rewaits_before + 5, $sformatf(
+           "%0d verified reads waited again, expected 5", verified_rewaits - rewaits_before));
+  endtask
+
   // RMW reads that ask for isolations, wait, read again and end verified
   task automatic run_rmw_isolation();
     dram_addr_t line_a;
@@ -1880,6 +2070,8 @@ module tb_qz_wq;
     dram_addr_t line_f;
     entry_c entry;
     entry_c other;
+    hard_bit_t hard_a;
+    int uncorr_before;
     begin_test("RMW reads that wait for isolations", 20000);
     quiet();
     pool.delete();
@@ -1898,13 +2090,18 @@ module tb_qz_wq;
     iso_min       = 10;
     iso_max       = 30;
 
+    // End every isolation of this test with the same hard single-bit fault
+    hard_a        = '{beat: 4'd3, column: 8'h5b};
+    iso_bit_fixed = 1'b1;
+    iso_bit_next  = hard_a;
+
     // A provisional correction asks for an isolation and waits, keeping its merges
     $display("[%0d]   provisional correction of an RMW read", cycle);
     wr_q.push_back(make_req(line_a, byte_strb(1), cycle));
     wait_written();
     entry = open_entry(line_a);
     release_return(entry, VERDICT_CORRECTED, 1'b0);
-    record(entry.rmw_wait && req_valid, "provisional RMW read did not ask and wait");
+    record(entry.rmw_wait && req_valid && !req_uncorr, "provisional RMW read did not ask and wait");
     wr_q.push_back(make_req(line_a, byte_strb(9), cycle));
     wait_written();
     wait_cycles(20);
@@ -1941,11 +2138,11 @@ module tb_qz_wq;
     record(other.rmw_wait && other.refused && req_valid && req_addr == line_a,
            "request behind a taken register not refused");
 
-    // Its own isolation verifies it, and the next correction fills the entry
+    // Its own isolation verifies it, and a correction of its hard bit fills the entry
     p_iso_ready = 100;
     wait_isolations();
-    record(entry.verified, "RMW read not verified by its own isolation");
-    release_return(entry, VERDICT_CORRECTED, 1'b0);
+    record(entry.verified && entry.hard == hard_a, "RMW read not verified by its own isolation");
+    release_return(entry, VERDICT_CORRECTED, 1'b0, hard_a);
     record(entry.filled && !entry.rmw_poison, "verified correction did not fill");
     release_return(other, VERDICT_CORRECTED, 1'b1);
     record(other.filled && !other.rmw_wait, "refused RMW read not read again at the next end");
@@ -1955,9 +2152,16 @@ module tb_qz_wq;
     wr_q.push_back(make_req(line_b, byte_strb(2), cycle));
     wait_written();
     entry = open_entry(line_b);
+    p_iso_ready   = 0;
+    uncorr_before = uncorr_requests;
     release_return(entry, VERDICT_UNCORR, 1'b0);
     release_return(entry, VERDICT_UNCORR, 1'b0);
     record(entry.rmw_wait && !entry.filled, "uncorrectable pair did not wait");
+    record(uncorr_requests == uncorr_before + 1 && req_valid && req_uncorr,
+           "uncorrectable pair did not ask with uncorr set");
+    wait_cycles(1);
+    record(iso_req_valid && iso_req.uncorr, "request of an uncorrectable pair without uncorr");
+    p_iso_ready = 100;
     wait_isolations();
     release_return(entry, VERDICT_UNCORR, 1'b0);
     release_return(entry, VERDICT_UNCORR, 1'b0);
@@ -1984,7 +2188,7 @@ module tb_qz_wq;
     release_return(entry, VERDICT_CORRECTED, 1'b0);
     record(entry.rmw_wait && !entry.filled, "correction in a rank without a mark did not wait");
     wait_isolations();
-    release_return(entry, VERDICT_CORRECTED, 1'b0);
+    release_return(entry, VERDICT_CORRECTED, 1'b0, hard_a);
     record(entry.filled && !entry.rmw_poison, "correction after its isolation did not fill");
     tb_write_mode = 1'b1;
     p_wr_take     = 100;
@@ -1997,13 +2201,21 @@ module tb_qz_wq;
     wait_written();
     entry = open_entry(line_d);
     while (!entry.rmw_out) wait_cycles(1);
+
+    // Hold its request in the register, because the isolation that the
+    // request starts would make the read forget the hard bit
+    p_iso_ready           = 0;
     done_with_return      = 1'b1;
     done_with_return_addr = line_d;
     release_return(entry, VERDICT_CORRECTED, 1'b0);
-    record(!entry.rmw_wait && entry.verified, "wait in the cycle of the end was kept");
-    release_return(entry, VERDICT_CORRECTED, 1'b0);
+    record(!entry.rmw_wait && entry.verified && req_valid, "wait in the cycle of the end was kept");
+    release_return(entry, VERDICT_CORRECTED, 1'b0, hard_a);
     record(entry.filled, "read again after the end did not fill");
+    p_iso_ready = 100;
     wait_isolations();
+    p_iso_ready = 0;
+    run_rmw_rewait(make_addr(0, 1, 2, 'h1a6, 1), make_addr(1, 5, 0, 'h1a7, 2), make_addr(0, 6, 3, 'h1a8, 4));
+    iso_bit_next = hard_a;
 
     // A complete entry of a blocked line issues no WR until the release
     $display("[%0d]   WR of a blocked line", cycle);
@@ -2176,6 +2388,7 @@ module tb_qz_wq;
     dec_line             = '0;
     iso_req_ready        = 1'b0;
     iso_done             = '0;
+    iso_bit              = '0;
     blk                  = '0;
     ap_bank              = -1;
     sched_cfg            = '0;
@@ -2239,6 +2452,10 @@ module tb_qz_wq;
     record(line_releases > 0 && rank_releases > 0 && end_releases > 0 && engine_refused > 0,
            "a release path unseen");
     record(verified_fills > 0 && verified_poison > 0 && erasure_fills > 0, "a fill path unseen");
+    $display("verified reads that waited again: %0d, third waits poisoned: %0d, hard bits forgotten: %0d; requests with uncorr: %0d",
+             verified_rewaits, rewait_poison, hard_forgets, uncorr_requests);
+    record(verified_rewaits > 0 && rewait_poison > 0 && hard_forgets > 0 && uncorr_requests > 0,
+           "a verified read never waited again, was poisoned or forgot its bit, or no request had uncorr");
     record(blocked_checks > 0, "no candidate checked against a block");
     $display("%0d stored-poison records", poison_records);
     record(poison_records > 0, "no stored-poison record");
