@@ -4,12 +4,20 @@
 module qz_cover_recovery
   import qz_pkg::*;
 (
-    input logic           i_clk,
-    input logic           i_rst_n,
-    input logic     [3:0] i_step,
-    input logic           i_log_valid,
-    input log_rec_t       i_log_rec
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic        [3:0] i_step,
+    input logic              i_log_valid,
+    input log_rec_t          i_log_rec,
+    input logic        [2:0] i_req_valid,
+    input iso_req_t    [2:0] i_req,
+    input logic        [2:0] i_req_ready,
+    input logic        [2:0] i_req_refused,
+    input line_bcast_t       i_blk,
+    input line_bcast_t       i_iso_done
 );
+
+  localparam int QUEUE_DEPTH = 4;
 
   // Name each point on a line of its own, because points that share a line are
   // merged into one count.
@@ -53,6 +61,184 @@ module qz_cover_recovery
 
   c_reset_isolating :
   cover property (@(posedge i_clk) $fell(i_rst_n) && i_step != '0);
+
+  // Queued and running lines as the ports show them, to tell how many
+  // entries a new line finds free
+  dram_addr_t [QUEUE_DEPTH-1:0] queue_r;
+  logic [2:0] count_r;
+  logic run_valid_r;
+  dram_addr_t run_addr_r;
+  logic blk_prev_r;
+
+  logic start;
+  logic [2:0] count_start;
+  logic run_valid;
+  dram_addr_t run_addr;
+  logic [2:0] match;
+  logic [2:0] take_new;
+  logic corrected_refused_last;
+  logic uncorr_taken_last;
+
+  always_comb begin
+    start = i_blk.valid && !blk_prev_r && count_r != '0;
+    count_start = count_r - 3'(start);
+    run_valid = (run_valid_r && !i_iso_done.valid) || start;
+    run_addr = start ? queue_r[0] : run_addr_r;
+    corrected_refused_last = 1'b0;
+    uncorr_taken_last = 1'b0;
+    for (int p = 0; p < 3; p++) begin
+      match[p] = run_valid && i_req[p].addr == run_addr;
+      for (int k = 0; k < QUEUE_DEPTH; k++) begin
+        if (k < int'(count_r) && queue_r[k] == i_req[p].addr) match[p] = 1'b1;
+      end
+      take_new[p] = i_req_valid[p] && i_req_ready[p] && !match[p];
+      if (take_new[p] && int'(count_start) == QUEUE_DEPTH - 1) begin
+        corrected_refused_last |= i_req_refused[p] && !i_req[p].uncorr;
+        uncorr_taken_last |= !i_req_refused[p] && i_req[p].uncorr;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      queue_r <= '0;
+      count_r <= '0;
+      run_valid_r <= 1'b0;
+      run_addr_r <= '0;
+      blk_prev_r <= 1'b0;
+    end else begin
+      logic [2:0] count;
+      dram_addr_t [QUEUE_DEPTH-1:0] queue;
+      queue = queue_r;
+      if (start) begin
+        for (int k = 0; k < QUEUE_DEPTH - 1; k++) queue[k] = queue_r[k+1];
+      end
+      count = count_start;
+      for (int p = 0; p < 3; p++) begin
+        if (take_new[p] && !i_req_refused[p] && int'(count) < QUEUE_DEPTH) begin
+          queue[count] = i_req[p].addr;
+          count = count + 1'b1;
+        end
+      end
+      queue_r <= queue;
+      count_r <= count;
+      run_valid_r <= run_valid;
+      run_addr_r <= run_addr;
+      blk_prev_r <= i_blk.valid;
+    end
+  end
+
+  c_iso_refused_one_free :
+  cover property (@(posedge i_clk) i_rst_n && corrected_refused_last);
+  c_iso_uncorr_last_entry :
+  cover property (@(posedge i_clk) i_rst_n && uncorr_taken_last);
+
+endmodule
+
+// Verified reads of a queue that correct a bit other than the hard bit of
+// their isolation and wait again, seen at the queue's ports. An entry counts
+// as waiting from a provisional correction until its next column command, and
+// as verified when an isolation of its line ends while it waits. A block of
+// its line, or for the read queue a WR of it, clears the hard bit. An
+// uncorrectable line marks the entry until its read ends, because its waits
+// after pairs are not followed here, so a point is never hit by a read that
+// the queue did not verify or did not let wait again.
+module qz_cover_rewait
+  import qz_pkg::*;
+#(
+    parameter int ENTRIES = 64,
+    parameter bit HOST    = 1'b1
+) (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input col_cand_t   i_col_cand,
+    input logic        i_col_take,
+    input logic        i_dec_valid,
+    input dec_line_t   i_dec_line,
+    input line_bcast_t i_iso_done,
+    input hard_bit_t   i_iso_bit,
+    input line_bcast_t i_blk,
+    input line_bcast_t i_wr_issue
+);
+
+  dram_addr_t [ENTRIES-1:0] addr_r;
+  logic [ENTRIES-1:0] waiting_r;
+  logic [ENTRIES-1:0] verified_r;
+  logic [ENTRIES-1:0] marked_r;
+  logic [ENTRIES-1:0][1:0] rewaits_r;
+  hard_bit_t [ENTRIES-1:0] hard_r;
+
+  logic returned;
+  logic provisional;
+  logic uncorr;
+  logic released;
+  logic unreleased;
+  logic rewait;
+  int unsigned entry;
+
+  always_comb begin
+    entry = int'(i_dec_line.idx);
+    returned = i_dec_valid && i_dec_line.src == (HOST ? SRC_HOST : SRC_RMW) && entry < ENTRIES;
+    provisional = i_dec_line.verdict == VERDICT_CORRECTED && !i_dec_line.erasure;
+    uncorr = i_dec_line.verdict == VERDICT_UNCORR;
+    released = returned && verified_r[entry] && hard_r[entry].column != '0 &&
+        hard_r[entry] == hard_bit_t'({i_dec_line.err_beat, i_dec_line.err_syndrome});
+    unreleased = returned && provisional && verified_r[entry] && !released;
+    rewait = unreleased && !marked_r[entry] && rewaits_r[entry] < 2'd2;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      addr_r <= '0;
+      waiting_r <= '0;
+      verified_r <= '0;
+      marked_r <= '0;
+      rewaits_r <= '0;
+      hard_r <= '0;
+    end else begin
+      logic [ENTRIES-1:0] waiting;
+      logic [ENTRIES-1:0] verified;
+      waiting = waiting_r;
+      verified = verified_r;
+      if (i_col_take && i_col_cand.valid && int'(i_col_cand.idx) < ENTRIES) begin
+        addr_r[i_col_cand.idx] <= i_col_cand.addr;
+        waiting[i_col_cand.idx] = 1'b0;
+      end
+
+      // A read that ends clears its entry, a provisional correction waits
+      if (returned) begin
+        waiting[entry] = provisional && !released && !(unreleased && rewaits_r[entry] == 2'd2);
+        verified[entry] = 1'b0;
+        if (uncorr) begin
+          marked_r[entry] <= 1'b1;
+        end else if (!waiting[entry]) begin
+          marked_r[entry]  <= 1'b0;
+          rewaits_r[entry] <= '0;
+        end else if (unreleased) begin
+          rewaits_r[entry] <= rewaits_r[entry] + 2'd1;
+        end
+      end
+      for (int i = 0; i < ENTRIES; i++) begin
+        if ((i_blk.valid && i_blk.addr == addr_r[i]) || (HOST && i_wr_issue.valid && i_wr_issue.addr == addr_r[i])) begin
+          hard_r[i] <= '0;
+        end
+        if (i_iso_done.valid && waiting[i] && i_iso_done.addr == addr_r[i]) begin
+          verified[i] = 1'b1;
+          hard_r[i] <= i_iso_bit;
+        end
+      end
+      waiting_r <= waiting;
+      verified_r <= verified;
+    end
+  end
+
+  if (HOST) begin : g_host
+    c_host_verified_rewait :
+    cover property (@(posedge i_clk) i_rst_n && rewait);
+  end else begin : g_rmw
+    c_rmw_verified_rewait :
+    cover property (@(posedge i_clk) i_rst_n && rewait);
+  end
 
 endmodule
 

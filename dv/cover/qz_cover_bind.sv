@@ -4,11 +4,49 @@
 // Keep this list in step with the design when a name changes.
 
 bind qz_recovery qz_cover_recovery u_cover (
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_step       (step_r),
+    .i_log_valid  (o_log_valid),
+    .i_log_rec    (o_log_rec),
+    .i_req_valid  ({i_scrub_req_valid, i_host_req_valid, i_rmw_req_valid}),
+    .i_req        ({i_scrub_req, i_host_req, i_rmw_req}),
+    .i_req_ready  ({o_scrub_req_ready, o_host_req_ready, o_rmw_req_ready}),
+    .i_req_refused({o_scrub_req_refused, o_host_req_refused, o_rmw_req_refused}),
+    .i_blk        (o_blk),
+    .i_iso_done   (o_iso_done)
+);
+
+bind qz_rq qz_cover_rewait #(
+    .ENTRIES(qz_pkg::RQ_DEPTH),
+    .HOST   (1'b1)
+) u_cover (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
-    .i_step     (step_r),
-    .i_log_valid(o_log_valid),
-    .i_log_rec  (o_log_rec)
+    .i_col_cand (o_rd_col_cand),
+    .i_col_take (i_rd_col_take),
+    .i_dec_valid(i_dec_valid),
+    .i_dec_line (i_dec_line),
+    .i_iso_done (i_iso_done),
+    .i_iso_bit  (i_iso_bit),
+    .i_blk      (i_blk),
+    .i_wr_issue (i_wr_issue)
+);
+
+bind qz_wq qz_cover_rewait #(
+    .ENTRIES(qz_pkg::WQ_DEPTH),
+    .HOST   (1'b0)
+) u_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_col_cand (o_rmw_col_cand),
+    .i_col_take (i_rmw_col_take),
+    .i_dec_valid(i_dec_valid),
+    .i_dec_line (i_dec_line),
+    .i_iso_done (i_iso_done),
+    .i_iso_bit  (i_iso_bit),
+    .i_blk      (i_blk),
+    .i_wr_issue ('0)
 );
 
 bind qz_regs_log qz_cover_log #(
