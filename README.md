@@ -313,12 +313,11 @@ million cycles.
 | Timing at 320 MHz with ideal clocks: the small build, `qz_subch` and `qz_sched` alone | At the current RTL (commit 15b90e0) the large build meets 3.125 ns with ideal clocks by 163.4 ps (`make synth-large`), but the small build misses by 322.1 ps (`make synth-small`), on the reorder buffer's paths from its candidate register to itself and to its round-robin mask (`u_fe.u_rob.cand_r`, 58 cells), whose RTL is unchanged since the release, where the small build met by 100.0 ps. Its synthesis estimate with layout effects meets by 42 ps. `qz_subch` alone misses by 188.2 ps (`make synth-unit UNIT=qz_subch`; -76.6 ps at the release), from its drain input to the write queue's RMW candidate (`i_drain` to `u_wq.u_pick.u_rmw_cand.addr_r`, 35 cells), a path that starts at a register of `qz_adr` in the whole design. `qz_sched` alone misses by 43.7 ps on a path from an input port to an output port (`i_scrub_col` to `o_rd_row_take`), which its layout meets. No RTL change was tried for these paths. `syn/README.rst` lists them. |
 | Neighbor-refresh cost of the large build over two windows | `make perf-rh` on the large build runs at about 2,850 cycles per second and takes about two hours for its two windows. On the release RTL it was stopped after 10,250,000 cycles, one whole window, with no mitigation pair. Both windows of the large build ran on the RTL of commit fc314a8, before the row issue register, with no mitigation pair (0.000%, data bus 77.2% busy). The small build ran both windows on the release RTL. |
 | ADR drain with every sweep pending | The specification lets a drain finish every running or pending overflow sweep. At the reference timing set the reference model's worst-case drain bound is 54,502 cycles with no sweep pending and 95,928,218 cycles (about 300 ms at 320 MHz) with every sweep pending on the large build (44,296 and 42,928,414 cycles on the small build), which can outlast a platform's hold-up time. `make adr-during-sweep`, with one sweep running and one waiting, measured 2,401,503 cycles against its bound of 3,011,953 on the large build. The drain is not shortened. |
-| Data corruption: a pattern left by a reset, then a mark | A reset during step 3 of an isolation leaves pattern A in the line. The pattern reads as uncorrectable under normal decoding, but once a device of the rank is marked, erasure decoding returns it as corrected data with OKAY (design review W2). Not mended. |
-| Data corruption: a second fault in a degraded rank | A degraded rank has no detection left for a second fault, as the specification states. A cell found stuck by an earlier isolation, or a transient flip, in a rank whose other device is marked later is moved into the marked device and returned wrong with OKAY (W3). Two stuck cells of one device in one line mark that device, after which every later single-bit error of the rank is handled this way (W10). Not mended. |
-| Lines with stuck cells cost an isolation on every corrected read | No table of known hard faults releases a correction, so every corrected read of a line whose stuck cell differs from its data waits for an isolation (five DRAM reads). Reads of a few such lines can keep the isolation queue full. A refused read is read again at every isolation end and has no bound on its refusals (W5), and poison pairs of a dead device in another rank request no isolation while one runs, so that device can stay unmarked while such reads go on (W4, row E14 reopened). |
-| Drain bound without re-reads | The reference model's drain bound counts one read per RMW read. The verified read after an isolation, the second read of an uncorrectable pair, the reads of a refused request and the `T_XS` of a request that returns before the ranks are awake are not counted (W6). No test has exceeded the bound. |
+| Data corruption: a pattern left by a reset, then a mark | A reset during step 3 of an isolation leaves pattern A in the line, whose data is then lost and which the specification calls undefined. The pattern reads as uncorrectable under normal decoding, but once a device of the rank is marked, by a later isolation or by saved marks written back after the reset, erasure decoding returns it as data with OKAY (W2, X5). Not mended. |
+| Data corruption: a second fault in a degraded rank | A degraded rank has no detection left for a second fault, as the specification states. A cell found stuck by an earlier isolation, or a transient flip, in a rank whose other device is marked later is moved into the marked device and returned wrong with OKAY (W3). Two stuck cells of one device in one line mark that device, after which every later single-bit error of the rank is handled this way (W10). In an unmarked rank, a stuck cell that differs from its data and an error of another device in the same beat whose syndrome equals the stuck bit's column cancel, so the beat reads clean (X2, an error of weight 4 or more, beyond the code). Not mended. |
+| Lines with stuck cells cost an isolation on every corrected read | No table of known hard faults releases a correction, so every corrected read of a line whose stuck cell differs from its data waits for an isolation (five DRAM reads). Reads of a few such lines can keep three of the four isolation entries full. A refused corrected read is read again at every isolation end and has no bound on its refusals (W5). The last entry is kept for lines read uncorrectable twice, so the line of a dead device gets in, but it competes there on equal terms with other uncorrectable lines, such as lines with stuck cells in two devices, whose isolations store poison and which still read uncorrectable (X3). After a device is marked, the isolations still queued for lines of its rank run and end as skipped (X8). |
+| Drain bound without re-reads | The reference model's drain bound counts one read per RMW read. The verified read after an isolation, the second read of an uncorrectable pair, the reads of a refused request, the up to two further isolations and reads of an RMW read whose verified correction is not released, and the `T_XS` of a request that returns before the ranks are awake are not counted (W6). No test has exceeded the bound. |
 | Refresh between SRX and SRE | A rank that leaves self-refresh in an ADR gap and is drained again gets SRE with no refresh after its SRX. Earlier DDR generations ask for one refresh there. The rule was not checked against the DDR5 standard, and the device model does not check it (W8). |
-| Verified read of a line whose device dies in between | A device that dies between the end of an isolation and the verified read, with an error that aliases to one bit, is released as a correction (W13). |
 | Refused reads in a burst of corrections | A read whose isolation request finds the isolation queue (four entries) full is read again at every isolation end of its subchannel, as the specification says. A burst of more corrected lines than the queue holds therefore still costs about one re-read per refused read and isolation. `iso_queue_full` checks that such reads end with their data, not their count. |
 | Progress bound in formal | The proof tasks `progress` and `progress_wq` cover the bound for one watched request with none served ahead of it, at a small timing set (48 counted cycles, depth 56). The specification's bound at full queue depths is at least about 2,000 counted cycles at any timing set, beyond a bounded proof, so it is checked in simulation only (`a_bank_progress`), and an inductive proof was not tried. |
 | Reviews after the RTL | The per-rank PHY idle of power-down and the pull-in rule that waits for the rank's own queued requests were reviewed after their RTL (rows P1 to P3), not before it. |
