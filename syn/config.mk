@@ -21,8 +21,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# Floorplan
-export CORE_UTILIZATION = 45
+# Floorplan. The reorder buffer alone gets a larger core, because its 16 RAM
+# macros left the logic beside them too little room to route at 45%.
+export CORE_UTILIZATION = $(if $(filter qz_rob,$(PNR_UNIT)),35,45)
 export PLACE_DENSITY = 0.60
 
 # Small units have more ports than the edge of their core holds at every
