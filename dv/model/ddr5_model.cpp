@@ -161,6 +161,27 @@ void Ddr5Model::controller_reset(bool keep_scheduled_reads) {
   for (Ddr5WriteDue& write : impl_->writes_due) {
     write.lost = true;
   }
+
+  // Find the lines left holding pattern A (data 0, check byte 0x03) or its complement
+  impl_->pattern_lines.clear();
+  for (const auto& entry : impl_->data) {
+    const Ddr5Burst& burst = entry.second;
+    for (const uint8_t flip : {uint8_t(0x00), uint8_t(0xff)}) {
+      bool pattern = true;
+      for (int beat = 0; beat < kDdr5BeatsPerBurst && pattern; ++beat)
+        for (int d = 0; d < kDdr5Devices && pattern; ++d)
+          pattern = burst.device[d][beat] == uint8_t((d == 4 ? 0x03 : 0x00) ^ flip);
+      if (!pattern) continue;
+      const uint32_t key = entry.first;
+      Ddr5Loc loc;
+      loc.rank = int(key >> 27);
+      loc.bg = int((key >> 24) & 7);
+      loc.bank = int((key >> 22) & 3);
+      loc.row = int((key >> 6) & 0xffff);
+      loc.col = int(key & 63);
+      impl_->pattern_lines.push_back(loc);
+    }
+  }
   if (!keep_scheduled_reads) {
     reads_.clear();
   }
@@ -174,6 +195,13 @@ std::vector<Ddr5Loc> Ddr5Model::lost_writes() const {
     if (write.lost && std::find(keys.begin(), keys.end(), key) == keys.end()) {
       keys.push_back(key);
       locations.push_back(write.loc);
+    }
+  }
+  for (const Ddr5Loc& loc : impl_->pattern_lines) {
+    uint32_t key = Impl::key(loc);
+    if (std::find(keys.begin(), keys.end(), key) == keys.end()) {
+      keys.push_back(key);
+      locations.push_back(loc);
     }
   }
   return locations;

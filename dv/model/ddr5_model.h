@@ -263,7 +263,10 @@ class Ddr5Model {
   // a WR from before the reset.
   void controller_reset(bool keep_scheduled_reads);
 
-  // Locations of lost writes whose data cycles are still to come
+  // Locations that the last controller reset left undefined: lost writes
+  // whose data cycles are still to come, and lines that held an isolation
+  // pattern (pattern A or its complement in every beat) at the reset, because
+  // the reset stopped their isolation
   std::vector<Ddr5Loc> lost_writes() const;
 
   // Data cycles of lost writes that stored random bytes

@@ -875,6 +875,36 @@ void test_reset() {
     check(b.model.undefined_stores() == 0, "data that comes for a lost write is stored");
   }
   {
+    // Lines left holding an isolation pattern are undefined after the reset
+    Bench b;
+    uint64_t pattern[kDdr5BeatsPerBurst];
+    uint64_t complement[kDdr5BeatsPerBurst];
+    uint64_t near[kDdr5BeatsPerBurst];
+    for (int k = 0; k < kDdr5BeatsPerBurst; ++k) {
+      pattern[k] = 0x03ull << 32;
+      complement[k] = ~pattern[k] & ((1ull << 40) - 1);
+      near[k] = pattern[k];
+    }
+    near[9] ^= 1ull << 17;
+    uint64_t other[kDdr5BeatsPerBurst];
+    for (int k = 0; k < kDdr5BeatsPerBurst; ++k) other[k] = test_beat(4, k);
+    const Ddr5Loc a{0, 1, 2, 33, 4};
+    const Ddr5Loc c{0, 6, 0, 90, 63};
+    b.model.write_raw(a, pattern);
+    b.model.write_raw(c, complement);
+    b.model.write_raw(Ddr5Loc{0, 3, 3, 12, 8}, near);
+    b.model.write_raw(Ddr5Loc{0, 3, 3, 12, 9}, other);
+    b.model.controller_reset(false);
+    const std::vector<Ddr5Loc> left = b.model.lost_writes();
+    int found = 0;
+    for (const Ddr5Loc& loc : left)
+      for (const Ddr5Loc& want : {a, c})
+        found += loc.rank == want.rank && loc.bg == want.bg && loc.bank == want.bank && loc.row == want.row &&
+                 loc.col == want.col;
+    check(left.size() == 2 && found == 2, "lines holding pattern A or its complement are undefined after a reset",
+          std::to_string(left.size()) + " lines, " + std::to_string(found) + " of them patterns");
+  }
+  {
     Bench b;
     b.row(0, RowCmd::kSre);
     b.run_to(10);

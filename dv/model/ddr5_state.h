@@ -139,6 +139,9 @@ struct Ddr5Model::Impl {
   std::map<std::string, uint64_t> rule_counts;
   std::mt19937_64 random;
 
+  // Lines holding an isolation pattern at the last controller reset
+  std::vector<Ddr5Loc> pattern_lines;
+
   // Bytes stored for a WR whose data a controller reset cut off
   std::mt19937_64 undefined_random;
   uint64_t undefined_stores = 0;

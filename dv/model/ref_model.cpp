@@ -342,9 +342,9 @@ void RefModel::apply_faults(uint64_t line, const Version& version, std::array<ui
   }
 }
 
-// Failing devices and bits of the pattern test. A stuck bit fails one of the
+// Failing bits of the pattern test per beat. A stuck bit fails one of the
 // two patterns, a stored flip is overwritten.
-void RefModel::pattern_failures(uint64_t line, unsigned& devices, int& bits) const {
+std::array<uint64_t, kBeatsPerLine> RefModel::failing_bits(uint64_t line) const {
   const DramAddr dram = map_line(build_, line, bg_hash_);
   std::array<uint64_t, kBeatsPerLine> failing{};
   for (const Fault& fault : faults_) {
@@ -354,6 +354,11 @@ void RefModel::pattern_failures(uint64_t line, unsigned& devices, int& bits) con
     for (int k = 0; k < kBeatsPerLine; ++k)
       if ((fault.beat_mask >> k) & 1) failing[k] |= fault.bit_mask;
   }
+  return failing;
+}
+
+void RefModel::pattern_failures(uint64_t line, unsigned& devices, int& bits) const {
+  const std::array<uint64_t, kBeatsPerLine> failing = failing_bits(line);
   devices = 0;
   bits = 0;
   for (int k = 0; k < kBeatsPerLine; ++k) {
@@ -363,9 +368,23 @@ void RefModel::pattern_failures(uint64_t line, unsigned& devices, int& bits) con
   }
 }
 
+// Beat and bit of the single-bit correction of a line under normal decoding,
+// as beat * 64 + bit, or -1 when no beat has a single-bit error
+int RefModel::corrected_bit(const std::array<uint64_t, kBeatsPerLine>& raw) const {
+  for (int k = 0; k < kBeatsPerLine; ++k) {
+    const uint8_t syndrome = ecc_.syndrome(raw[k]);
+    if (syndrome == 0) continue;
+    for (int bit = 0; bit < kBeatBits; ++bit)
+      if (ecc_.column(bit) == syndrome) return 64 * k + bit;
+    return -1;
+  }
+  return -1;
+}
+
 // An isolation of the line writes the poison signature when its pattern test
-// finds two or more failing devices, or after an uncorrectable read when it
-// finds no failing bit or exactly one
+// finds two or more failing devices, after an uncorrectable read when it finds
+// no failing bit or exactly one, and when the device it marks can explain the
+// corrected bit of another device
 bool RefModel::isolation_may_poison(uint64_t line, const Version& version) const {
   std::array<uint64_t, kBeatsPerLine> raw;
   ecc_.encode_line(version.data, raw);
@@ -378,7 +397,22 @@ bool RefModel::isolation_may_poison(uint64_t line, const Version& version) const
   int bits = 0;
   pattern_failures(line, failing, bits);
   const int devices = __builtin_popcount(failing);
-  return devices >= 2 || (bits <= 1 && verdict == Ecc::Verdict::Uncorrectable);
+  if (devices >= 2 || (bits <= 1 && verdict == Ecc::Verdict::Uncorrectable)) return true;
+
+  // Try every error within the failing bits of the marked device in the corrected beat
+  if (devices != 1 || bits < 2 || verdict != Ecc::Verdict::Corrected) return false;
+  const int device = __builtin_ctz(failing);
+  const int corrected = corrected_bit(raw);
+  if (corrected < 0 || (corrected % 64) / 8 == device) return false;
+  const int beat = corrected / 64;
+  const uint8_t lanes = static_cast<uint8_t>(failing_bits(line)[beat] >> (8 * device));
+  for (unsigned error = lanes; error != 0; error = (error - 1) & lanes) {
+    uint8_t syndrome = 0;
+    for (int j = 0; j < 8; ++j)
+      if ((error >> j) & 1) syndrome ^= ecc_.column(8 * device + j);
+    if (syndrome == ecc_.column(corrected % 64)) return true;
+  }
+  return false;
 }
 
 LineOutcome RefModel::recovery_outcome(uint64_t line, const Version& version) {
@@ -508,25 +542,37 @@ RecoveryReads RefModel::recovery_reads(uint64_t line) const {
 
   // Failing devices and bits of the pattern test, from the stuck faults
   unsigned failing = 0;
-  int failing_bits = 0;
-  pattern_failures(line, failing, failing_bits);
+  int failing_count = 0;
+  pattern_failures(line, failing, failing_count);
+  int hard_found = -1;
+  if (failing_count == 1) {
+    const std::array<uint64_t, kBeatsPerLine> bits = failing_bits(line);
+    for (int k = 0; k < kBeatsPerLine; ++k)
+      if (bits[k]) hard_found = 64 * k + __builtin_ctzll(bits[k]);
+  }
 
   int mark = mark_of(line);
   bool verified = false;
+  int hard_bit = -1;
   LineData data;
   for (int pass = 0; pass < 4; ++pass) {
     // First read, and the retry of an uncorrectable one
     ++cost.host;
-    Ecc::Verdict verdict = ecc_.decode_line(pass == 0 ? first : held, mark, data);
+    const std::array<uint64_t, kBeatsPerLine>& seen = pass == 0 ? first : held;
+    Ecc::Verdict verdict = ecc_.decode_line(seen, mark, data);
+    int corrected = verdict == Ecc::Verdict::Corrected && mark < 0 ? corrected_bit(seen) : -1;
     if (verdict == Ecc::Verdict::Uncorrectable) {
       ++cost.host;
       verdict = ecc_.decode_line(held, mark, data);
+      corrected = verdict == Ecc::Verdict::Corrected && mark < 0 ? corrected_bit(held) : -1;
     }
     if (verdict == Ecc::Verdict::Clean) break;
     if (verdict == Ecc::Verdict::Corrected) {
       ++cost.corrected_host;
-      if (mark >= 0 || verified) break;
+      if (mark >= 0 || (verified && hard_bit >= 0 && corrected == hard_bit)) break;
     }
+    verified = false;
+    hard_bit = -1;
 
     // The isolation reads the line, and runs the pattern test unless it is clean
     ++cost.isolations;
@@ -544,8 +590,9 @@ RecoveryReads RefModel::recovery_reads(uint64_t line) const {
     // Write-back of the classified line. A mark writes the raw line back, a
     // hard single-bit fault writes the corrected data as a transient does.
     const int devices = __builtin_popcount(failing);
+    hard_bit = hard_found;
     std::array<uint64_t, kBeatsPerLine> written = raw;
-    if (devices == 1 && failing_bits >= 2) {
+    if (devices == 1 && failing_count >= 2) {
       mark = __builtin_ctz(failing);
       written = held;
     } else if (devices >= 2 || step2 == Ecc::Verdict::Uncorrectable) {

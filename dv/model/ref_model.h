@@ -200,7 +200,10 @@ class RefModel {
 
   // Reads that one host read of the line takes now, under the recovery rules.
   // A waiting read is issued again when the isolation of its own line ends,
-  // marked verified, or when an isolation marks a device of its rank.
+  // marked verified, or when an isolation marks a device of its rank. A
+  // verified read that is corrected is released only when that isolation
+  // found a hard single-bit fault and the read corrected exactly that bit,
+  // and waits for a new isolation otherwise.
   RecoveryReads recovery_reads(uint64_t line) const;
 
   // An isolation of the line ended with the result of its log record. Its
@@ -253,6 +256,8 @@ class RefModel {
   LineOutcome outcome(uint64_t line, const Version& version, bool consume);
   LineOutcome recovery_outcome(uint64_t line, const Version& version);
   void pattern_failures(uint64_t line, unsigned& devices, int& bits) const;
+  std::array<uint64_t, kBeatsPerLine> failing_bits(uint64_t line) const;
+  int corrected_bit(const std::array<uint64_t, kBeatsPerLine>& raw) const;
   bool isolation_may_poison(uint64_t line, const Version& version) const;
   int mark_of(uint64_t line) const;
 

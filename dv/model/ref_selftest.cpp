@@ -359,6 +359,31 @@ void test_undefined_lines() {
   const LineOutcome kept = ref.expect_line(line);
   check(!kept.poison_allowed && !kept.undefined && kept.known == ~0ull && kept.data == data,
         "a settled full write replaces the undefined line");
+
+  // A line left holding an isolation pattern reads as any data once its rank is marked
+  RefModel marked(Build::large());
+  marked.set_recovery_rules(true);
+  WriteTxn before = line_write(data, line, ~0ull);
+  marked.write_accepted(before, 1);
+  marked.write_acked(before, 2);
+  marked.settled();
+  marked.after_reset();
+  marked.line_undefined(line);
+  const DramAddr dram = map_line(marked.build(), line, false);
+  marked.set_device_mark(dram.subch, dram.rank, 3);
+  LineData pattern{};
+  const LineOutcome cut = marked.expect_line(line);
+  check(cut.undefined && cut.poison_allowed && cut.known == 0, "a line whose isolation a reset stopped is undefined");
+  check(answer(marked, line, 3, pattern, false).empty() && answer(marked, line, 4, pattern, true).empty(),
+        "the pattern line reads as data or poison after a mark");
+  LineData update = data;
+  update[1] = 0x5c;
+  WriteTxn partial = line_write(update, line, 2);
+  marked.write_accepted(partial, 5);
+  marked.write_acked(partial, 6);
+  const LineOutcome merged = marked.expect_line(line);
+  check(merged.undefined && merged.known == 2 && merged.data[1] == 0x5c,
+        "a partial write over the pattern line keeps only its own bytes known");
 }
 
 // Reads of one host read under the re-read rule, and flips cleared by an isolation
@@ -502,6 +527,50 @@ void test_pattern_classes() {
   dead.value = 0;
   ref.add_fault(dead);
   check(ref.expect_line(line).poison_allowed, "stuck bit and a dead device: the isolation may store poison");
+
+  // A device dies with an error that aliases to a bit of another device. Its
+  // isolation marks it and stores the signature, so the read may be poison.
+  RefModel alias(Build::large());
+  alias.set_recovery_rules(true);
+  const uint64_t sparse = 0x400c;
+  LineData zeros{};
+  int target = -1;
+  uint8_t error = 0;
+  for (int bit = 0; bit < 8 && !error; ++bit)
+    for (int e = 1; e < 256; ++e) {
+      uint8_t syndrome = 0;
+      for (int j = 0; j < 8; ++j)
+        if ((e >> j) & 1) syndrome ^= alias.ecc().column(16 + j);
+      if (__builtin_popcount(e) >= 3 && syndrome == alias.ecc().column(bit)) {
+        target = bit;
+        error = static_cast<uint8_t>(e);
+        break;
+      }
+    }
+  check(error != 0, "an error byte of device 2 aliases to a bit of device 0");
+  zeros[4 * 6 + 2] = error;
+  WriteTxn sparse_write = line_write(zeros, sparse, ~0ull);
+  alias.write_accepted(sparse_write, 1);
+  alias.write_acked(sparse_write, 2);
+  const LineOutcome healthy = alias.expect_line(sparse);
+  check(!healthy.poison_allowed && !healthy.corrected, "the sparse line reads clean before the device dies");
+  const DramAddr sparse_dram = map_line(alias.build(), sparse, false);
+  Fault zero;
+  zero.kind = Fault::Kind::Stuck;
+  zero.whole_rank = true;
+  zero.subch = sparse_dram.subch;
+  zero.rank = sparse_dram.rank;
+  zero.bit_mask = 0xffull << 16;
+  zero.value = 0;
+  alias.add_fault(zero);
+  const LineOutcome aliased = alias.expect_line(sparse);
+  check(aliased.corrected && aliased.poison_allowed && !aliased.poison && aliased.data == zeros,
+        "a dead device aliasing to bit " + std::to_string(target) + ": written data or poison");
+  LineData moved = zeros;
+  moved[4 * 6 + 2] = 0;
+  moved[4 * 6] ^= static_cast<uint8_t>(1u << target);
+  check(!answer(alias, sparse, 3, moved, false).empty(), "the aliased correction with OKAY is refused");
+  check(answer(alias, sparse, 4, zeros, true).empty(), "poison accepted for the aliased line");
 }
 
 }  // namespace

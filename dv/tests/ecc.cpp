@@ -55,8 +55,8 @@ TB_TEST(ecc_single_bit) {
   }
   for (auto& model : tb.ddr) model->clear_read_counts();
 
-  // Four lines per subchannel at a time fit the isolation queue, so no request is refused
-  const int wave = 4 * tb.build.num_subch;
+  // Corrected reads may fill three entries of the isolation queue, so waves of three are never refused
+  const int wave = 3 * tb.build.num_subch;
   for (int first = 0; first < lines && !tb.stop_requested(); first += wave) {
     for (int i = first; i < std::min(lines, first + wave); ++i) read_line(tb, i % 8, base + i);
     tb.drain();

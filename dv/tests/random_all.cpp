@@ -310,33 +310,27 @@ void RandomAll::adr_cycle() {
 }
 
 void RandomAll::reset_mid_traffic() {
-  // Reset only between isolations, so no line is left holding a test pattern
-  for (int tries = 0; tries < 40; ++tries) {
-    if (!(tb_.reg_read(tb::reg::kStatus) & tb::reg::kStatusIsolating)) {
-      for (int s = 0; s < tb_.build.num_subch; ++s) {
-        isolations_before_reset_[s] = tb_.reg_read(tb::reg::iso_count(s)) & 0xffff;
-        scrub_repairs_before_reset_[s] = tb_.reg_read(tb::reg::scrub_count(s)) >> 16;
-      }
-      tb_.progress("reset with %zu writes and %zu reads outstanding", tb_.axi.writes_outstanding(),
-                   tb_.axi.reads_outstanding());
-      tb_.reset(8, true);
-      watch_.after_reset();
-      ++resets_;
-
-      // The tracker starts from empty tables while the DRAM keeps its victim
-      // counts, so move the traffic to fresh rows. Scrub stays off, because
-      // its walk would start again on the rows it already activated.
-      first_row_ += rows_ + 8;
-      touched_since_reset_.clear();
-      written_.clear();
-      recent_.clear();
-      config_.scrub_interval = 0;
-      start();
-      return;
-    }
-    tb_.run(50);
+  // A reset during an isolation leaves its line undefined, which the models follow
+  const bool isolating = tb_.reg_read(tb::reg::kStatus) & tb::reg::kStatusIsolating;
+  for (int s = 0; s < tb_.build.num_subch; ++s) {
+    isolations_before_reset_[s] = tb_.reg_read(tb::reg::iso_count(s)) & 0xffff;
+    scrub_repairs_before_reset_[s] = tb_.reg_read(tb::reg::scrub_count(s)) >> 16;
   }
-  tb_.progress("reset skipped, an isolation ran at every try");
+  tb_.progress("reset with %zu writes and %zu reads outstanding, %s", tb_.axi.writes_outstanding(),
+               tb_.axi.reads_outstanding(), isolating ? "during an isolation" : "between isolations");
+  tb_.reset(8, true);
+  watch_.after_reset();
+  ++resets_;
+
+  // The tracker starts from empty tables while the DRAM keeps its victim
+  // counts, so move the traffic to fresh rows. Scrub stays off, because
+  // its walk would start again on the rows it already activated.
+  first_row_ += rows_ + 8;
+  touched_since_reset_.clear();
+  written_.clear();
+  recent_.clear();
+  config_.scrub_interval = 0;
+  start();
 }
 
 // Lines written before a reset are checked in DRAM only, because reading

@@ -551,7 +551,7 @@ TB_TEST(iso_queue_full) {
     for (int i = 0; i < lines; ++i)
       tb.flip_stored(flipped[i], i % 5, static_cast<int>(tb.rng() % 16), static_cast<uint8_t>(1u << (i % 8)));
 
-    // All reads at once, so more lines wait than one running and four queued isolations hold
+    // All reads at once, so more lines wait than one running and three queued isolations hold
     const uint32_t iso_before = tb.reg_read(tb::reg::iso_count(subch)) & 0xffff;
     const uint64_t start = tb.cycle;
     for (int i = 0; i < lines; ++i) read_line(tb, i % 8, flipped[i]);

@@ -199,7 +199,7 @@ TB_TEST(reset_states) {
   if (!tb.wait_for([&] { return ranks_in_power_down(tb) == rank_bits(tb); }, 4000, "every rank in power-down")) return;
   reset_and_restart(tb, lines, "in power-down");
 
-  // Isolation, whose line may be left holding a test pattern that reads as poison
+  // Isolation, whose line the reset leaves undefined
   std::set<uint64_t> flipped;
   for (int i = 0; i < 4; ++i) {
     const uint64_t line = *std::next(lines.begin(), static_cast<long>(tb.rng() % lines.size()));
@@ -207,7 +207,6 @@ TB_TEST(reset_states) {
     flipped.insert(line);
     read_line(tb, 12, line);
   }
-  tb.axi.poison_allowed = [&](const qz::ReadTxn&, uint64_t line) { return flipped.count(line) > 0; };
   bool isolating = false;
   for (int poll = 0; poll < 400 && !isolating && !tb.stop_requested(); ++poll)
     isolating = tb.reg_read(tb::reg::kStatus) & tb::reg::kStatusIsolating;
@@ -218,7 +217,6 @@ TB_TEST(reset_states) {
   // Rewrite the flipped lines so that no pattern is left
   for (uint64_t line : flipped) write_full(tb, lines, 6, line);
   tb.drain();
-  tb.axi.poison_allowed = nullptr;
 
   // ADR drain, possibly between the SRE of two ranks
   queue_traffic(tb, lines, 0x62000, 96);
