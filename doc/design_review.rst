@@ -22,7 +22,11 @@ front-end queues were reviewed before their RTL, which added U1 to U4.
 The release RTL held the faults V9 to V17. Their fixes (the ADR request
 that returns before the ranks are awake, the classification of one
 failing bit and the removal of the known hard-fault release) were reviewed
-before their RTL, which added W1 to W14.
+before their RTL, which added W1 to W14. The RTL of those fixes held the
+faults V18 to V21, and their fixes (requests from every uncorrectable pair,
+the isolation entry kept for them, the release of a verified correction only
+at its isolation's hard bit and the count of hard faults at the end of an
+isolation) were reviewed before their RTL, which added X1 to X10.
 Each row below gives the failing case in short, its severity,
 the fix taken into the design or the specification, the test or run that
 covers it and its result at the current RTL. A test named in the table is in
@@ -406,9 +410,13 @@ taken out again says so.
      - medium
      - A table of the last 16 hard single-bit faults per subchannel released
        a matching correction at once. The table was taken out again, because
-       a dead device can alias to a known hard bit (row V12), so the case is
-       open and listed in the known issues.
-     - Top-level test ``ecc_case_a`` (an isolation for each corrected read).
+       a dead device can alias to a known hard bit (row V12). The last entry
+       of the isolation queue is now kept for lines read uncorrectable twice
+       (row V18), so such reads no longer keep a dead device's line out, but
+       every corrected read of a stuck line still costs an isolation, which
+       is listed in the known issues.
+     - Top-level tests ``ecc_case_a`` (an isolation for each corrected read)
+       and ``iso_dead_device_load``.
      - Open
    * - E15
      - A reset between the SRE of two ranks leaves one rank in self-refresh and
@@ -940,10 +948,11 @@ taken out again says so.
        a dead device in another rank then request no isolation, and that
        device may stay unmarked while the reads go on.
      - high
-     - None. Row E14 is reopened, and the case is listed in the known
-       issues.
-     - None
-     - Open
+     - Every unverified uncorrectable pair requests an isolation, and the
+       last free entry of the isolation queue is kept for such requests
+       (row V18).
+     - Top-level test ``iso_dead_device_load``.
+     - RESULT
    * - W5
      - Reads of five lines with stuck cells keep the isolation queue full.
        A refused read is read again at every isolation end and can be
@@ -1016,9 +1025,11 @@ taken out again says so.
        re-read, and its error aliases to one bit. The re-read releases the
        wrong correction.
      - low
-     - None. Listed in the known issues.
-     - None
-     - Open
+     - A verified read releases a correction only at its isolation's hard
+       bit (row V19).
+     - Top-level tests ``verified_dead_alias`` and
+       ``verified_dead_alias_rmw``.
+     - RESULT
    * - W14
      - The cost of a read of a stuck line, the meaning of the hard-fault
        count and the order of records were not given.
@@ -1026,3 +1037,135 @@ taken out again says so.
      - The specification gives them (Provisional corrections, Isolation).
      - ``iso_stuck_check_flip``, ``hard_bit_dead_alias``
      - Pass
+   * - V18
+     - Reads of six to nine lines with stuck cells from ten AXI IDs keep an
+       isolation running at all times. The uncorrectable pairs of a dead
+       device in the other rank meet a running isolation every time, wait
+       without a request and return poison, so the device is never marked.
+     - high
+     - Every unverified uncorrectable pair requests an isolation, and the last
+       free entry of the isolation queue is kept for requests after an
+       uncorrectable pair.
+     - Top-level tests ``iso_dead_device_load``, recovery testbench.
+     - RESULT
+   * - V19
+     - A transient flip is isolated (result transient) and a device dies as
+       the write-back reaches the DRAM, with an error that aliases to one bit
+       of another device. The verified read returns the wrong correction
+       with OKAY, and an RMW entry writes it back as a valid codeword.
+     - high
+     - A verified read releases a correction only at the hard single-bit
+       fault that its isolation found at the bit step 2 corrected. Any other
+       correction waits again, at most twice, and then returns poison or
+       fills the entry poisoned. Row W13 is closed by this fix.
+     - Top-level tests ``verified_dead_alias``, ``verified_dead_alias_rmw``
+       and ``verified_hard_bit``, write-queue testbench.
+     - RESULT
+   * - V20
+     - The small build, ``qz_sched`` and ``qz_subch`` miss 3.125 ns with ideal
+       clocks at the RTL of the V9 to V17 fixes.
+     - medium
+     - TIMING_FIX
+     - ``make synth-small``, ``make synth-large``, ``make synth-unit``.
+     - RESULT
+   * - V21
+     - ``ISO_COUNT[31:16]`` steps a cycle after the classification, so a read
+       during an isolation of a stuck line shows more hard-fault isolations
+       than ended ones.
+     - low
+     - Both halves step in the release cycle, with the isolation-result
+       record.
+     - Top-level test ``iso_count_steps``, recovery testbench.
+     - RESULT
+   * - X1
+     - A stuck cell that matches its data is found by an isolation of a flip
+       elsewhere in the line, or a WR sets the cell to its stuck value after
+       the isolation. A device error that aliases to the stuck bit's column is
+       then released at the hard bit with OKAY.
+     - high
+     - The hard bit is sent only when step 2 corrected that very bit, and a
+       queue entry forgets it on a block of its line and, in the read queue,
+       on a WR of its line.
+     - Recovery and write-queue testbenches, top-level test
+       ``verified_hard_bit``.
+     - RESULT
+   * - X2
+     - A stuck cell differs from its data and another device fails in the
+       same beat with an error whose syndrome equals the stuck bit's column.
+       The beat reads clean and the line returns wrong data with OKAY.
+     - high
+     - None in the design. The error has weight 4 or more, beyond what the
+       code detects. The specification states the limit (Provisional
+       corrections), and the known issues list it.
+     - None
+     - Open
+   * - X3
+     - Lines with two stuck cells in different devices read uncorrectable,
+       are stored poisoned by their isolations and still read uncorrectable,
+       so their pairs keep requesting isolations and compete for every entry
+       with the line of a dead device.
+     - high
+     - A verified pair returns poison without a request. Other uncorrectable
+       lines still compete with a dead device's line on equal terms for the
+       last entry, which is listed in the known issues.
+     - Top-level test ``verified_rewait``.
+     - RESULT
+   * - X4
+     - A line whose corrected data equals the poison signature could wait
+       for isolations without end if it counted as a provisional correction.
+     - high
+     - The specification says that such a line returns poison and never
+       waits, as the decoder already gives it the verdict poison. The waits
+       after verified corrections are capped at two.
+     - Top-level tests ``scrub_poison``, ``rmw_poison_record``.
+     - RESULT
+   * - X5
+     - A reset in mid-isolation leaves pattern A in a line that the host
+       wrote long before, and erasure decoding of a later mark returns the
+       pattern with OKAY.
+     - high
+     - None. The specification calls such a line undefined, and row W2 stays
+       open in the known issues.
+     - None
+     - Open
+   * - X6
+     - A host read in flight at the start of a drain returns an uncorrectable
+       pair and queues an isolation that the drain bound does not count.
+     - medium
+     - The engine refuses host requests in a drain, as it refuses scrub
+       requests.
+     - Recovery testbench.
+     - RESULT
+   * - X7
+     - A host rewrites a line with a stuck cell so that its stuck bit
+       alternates, and each verified read is corrected again. The waits of
+       corrected reads had no cap.
+     - medium
+     - A verified correction that is not released waits at most twice.
+     - Top-level test ``verified_hard_bit``, write-queue testbench.
+     - RESULT
+   * - X8
+     - After a device is marked, the isolations still queued for lines of its
+       rank block their lines and end as skipped.
+     - low
+     - None. The cost is a few isolations per mark, listed in the known
+       issues.
+     - None
+     - Open
+   * - X9
+     - The hard single-bit fault record is logged at classification and the
+       count steps at the release, so a read in between sees the record
+       without the count.
+     - low
+     - The specification states that both halves step with the
+       isolation-result record.
+     - None
+     - Done
+   * - X10
+     - Sentences of the changed text contradicted the microarchitecture (a
+       pair with the request register busy), the scrubber's rules and each
+       other, and left open when the hard bit is taken and dropped.
+     - low
+     - Rewritten in the specification and the microarchitecture.
+     - None
+     - Done

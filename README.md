@@ -53,9 +53,15 @@ self-refresh or hang the drain, a stuck cell with a transient flip in one
 line marked a device, a correction that matched a known hard single-bit
 fault was released although a dead device can give the same syndrome, the
 device field of uncorrectable records, a missing stored-poison record and
-assertions that fired after a reset of one cycle. The design review table
-gives each fault with its fix and test (rows V9 to V17) and the review of the
-fixes (rows W1 to W14). Every feature of the requirements is in the RTL,
+assertions that fired after a reset of one cycle. It also mends faults that
+those fixes left: the line of a dead device was never isolated while
+corrected reads of lines with stuck cells kept the isolation queue busy, a
+verified read released any correction, so a device that died just before it
+was released as corrected data, the count of hard faults ran ahead of the
+count of ended isolations, and the small build and two units missed the
+clock with ideal clocks. The design review table gives each fault with its
+fix and test (rows V9 to V21) and the reviews of the fixes (rows W1 to W14
+and X1 to X10). Every feature of the requirements is in the RTL,
 wired into `qz_dmc` and tested at the top level. The data corruption cases
 that the review of the fixes found and that remain open stand in the Known
 issues list, with every missed target.
@@ -82,7 +88,7 @@ flow `dv/mutants/README.rst`, and synthesis and layout are described in
 | Every DRAM timing as a register, checked in DRAM clocks by the device model, and an enable refused while `T_WTR_S`, `T_WTR_L` or `T_WR` is too short for `T_WL` | every top-level test, `timing_floor_wtr`, `random_timing` |
 | All-bank and same-bank refresh with postponement, forced refresh that reserves its banks, and pull-in only on a truly idle rank | scheduler testbench, `r3_refresh_samebank`, `r3_refresh_allbank`, `startup_refresh` |
 | SECDED encode and two-stage decode, retry of uncorrectable reads, poison on RRESP and RUSER, stored poison as a signature codeword | ECC testbench, parity-check matrix proof, `ecc_*` |
-| Recovery engine: provisional corrections held until their line is verified, isolation with line block, wait for issued writes, pattern test, device marking by hardware only for two or more failing bits of one device, hard single-bit faults logged, reads that wait for an isolation and read again at the end of their own line's isolation, a mark of their rank, or any end once refused | recovery testbench, `r7_alias_stuck_device`, `iso_write_race`, `ecc_case_a`, `dead_device_random`, `two_failing_lines`, `ecc_single_bit`, `iso_queue_full`, `iso_reflip`, `verified_rewait`, host ordering model, `iso_stuck_check_flip`, `iso_pattern_stuck_cell`, `hard_bit_dead_alias`, `ue_record_device`, `rmw_poison_record` |
+| Recovery engine: provisional corrections held until their line is verified and released only at the hard single-bit fault that the isolation found, isolation requests from every uncorrectable pair with the last queue entry kept for them, isolation with line block, wait for issued writes, pattern test, device marking by hardware only for two or more failing bits of one device, hard single-bit faults logged, reads that wait for an isolation and read again at the end of their own line's isolation, a mark of their rank, or any end once refused | recovery testbench, `r7_alias_stuck_device`, `iso_write_race`, `ecc_case_a`, `dead_device_random`, `two_failing_lines`, `ecc_single_bit`, `iso_queue_full`, `iso_reflip`, `verified_rewait`, host ordering model, `iso_stuck_check_flip`, `iso_pattern_stuck_cell`, `hard_bit_dead_alias`, `ue_record_device`, `rmw_poison_record`, `iso_dead_device_load`, `iso_count_steps`, `verified_dead_alias`, `verified_dead_alias_rmw`, `verified_hard_bit` |
 | Erasure decoding of a marked rank, marks by software or hardware taking effect for reads in flight, partial writes merged over erasure-corrected bytes | `mark_in_flight`, `partial_write_marked_rank`, `ecc_stuck_lane_mark` |
 | Patrol scrub over the whole capacity, with corrections and poison written by isolations only | scrub testbench, `scrub_corrects`, `scrub_host_race`, `scrub_finds_dead_device`, `scrub_poison` |
 | Row-hammer tracker: count-min table in single-port RAMs, recent-aggressor table, neighbor refresh through the remap table, overflow sweep | tracker testbench, `rh_*` tests, checked by the device model's victim counts |
@@ -165,20 +171,20 @@ assertion that runs in simulation. The checkers are bound to their units by
 recovery and scheduler testbenches, so every test checks them too. A proof
 harness (`fv_*.sv`) drives each unit at its ports with the assumptions given
 below, and a trace it finds can be read from `build/formal/<job>/engine_0`.
-The times in the table are from one run of `make formal FORMAL_JOBS=2` on the
-RTL of commit 15b90e0, on a shared 8-core machine that also ran layouts and
+The times in the table are from one run of `make formal FORMAL_JOBS=3` on the
+RTL of commit f4daf7a, on a shared 8-core machine that also ran layouts and
 simulations, in which all ten jobs passed.
 
 | Property | Unit | Proof | Time |
 |---|---|---|---|
-| Acceptance is stopped while the ADR request is high, in the drain and while any rank is in self-refresh or within `T_XS` of its SRX, `o_adr_done` after a drain needs every rank settled in self-refresh in the cycle before, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 2 s |
-| The refresh debt, counted at the ports from enable (a REFsb counts a quarter interval), never exceeds `REF.POSTPONE + 1` intervals | `qz_refresh` | Bounded, 72 cycles, `T_REFI` 31 to 33 (the specification's lower limit on `T_REFI` with every timing at the two-cycle floor is 30), postponement and pull-in up to 1, the harness's bank table and mask following the row issue register | 142 s |
-| No command breaks a programmed bank or rank timing of the timing table (an observer of the commands in the order the PHY sees them, `o_row_issue` and a register of `o_col_issue`, that also models auto-precharge, power-down and self-refresh), and no row and column command collide in one cycle | `qz_sched` | Bounded, 12 cycles, 1 rank, a fixed scaled timing set, requests to 4 banks on 2 rows | 86 s |
-| A watched request of the read queue (`progress`) or of the write queue (`progress_wq`) gets its column command within the progress bound of the specification with no request served ahead of it, 48 counted cycles from its arrival at this timing set (see Progress of the livelock fix) | `qz_sched` | Bounded, 56 cycles, 1 rank, 2 banks with 2 rows, `T_RCD` 5 above `T_RAS` 2 | 194 s and 164 s |
-| A line is written once for all lines merged into it, write data follows its take by 2 cycles with the last accepted value of the tracked byte, a WR goes to the open row, an unwritten line is found by a lookup and keeps the queue busy, and a slot with an RMW read out keeps its line and gets no second RMW read | `qz_wq` | Bounded, 8 cycles, one free tracked line and byte, lines to 2 columns of 4 banks on 2 rows, clean RMW data, no forward and no isolation | 200 s |
-| Lines of one ID leave in request order, none lost, duplicated or reordered, DECERR lines included | `qz_rob` | Bounded, 12 cycles, 2 subchannels, 4 IDs, one free tracked ID with up to 4 lines out | 61 s |
-| B responses follow AW order, none without an outstanding write or before the last W beat of its write, and a B is held until its handshake | `qz_axi_wr` | Bounded, 10 cycles, 256-bit data, 4 IDs, up to 3 writes out, bursts of 1 to 4 full beats | 14 s |
-| Isolations start in request order, end only while running, take at most one new line per cycle, and drop only scrub lines in drain or lines beyond a full queue; the line block is on the running line and low in the release cycle, covers every column command of the engine, and one device mark at most is set per isolation | `qz_recovery` | Bounded, 10 cycles, drain low, requests to 4 lines, every bank open, `T_WL` 1, zero read data so that the data path folds away | 19 s |
+| Acceptance is stopped while the ADR request is high, in the drain and while any rank is in self-refresh or within `T_XS` of its SRX, `o_adr_done` after a drain needs every rank settled in self-refresh in the cycle before, `o_adr_done` rises only after a request in the cycle before, drain-idle rises only after `DRAIN_SETTLE` idle cycles and always after them in drain, and `o_adr_done` follows within 2 cycles of every subchannel idle and in self-refresh | `qz_adr` | Full proof by induction, 2 subchannels | 3 s |
+| The refresh debt, counted at the ports from enable (a REFsb counts a quarter interval), never exceeds `REF.POSTPONE + 1` intervals | `qz_refresh` | Bounded, 72 cycles, `T_REFI` 31 to 33 (the specification's lower limit on `T_REFI` with every timing at the two-cycle floor is 30), postponement and pull-in up to 1, the harness's bank table and mask following the row issue register | 217 s |
+| No command breaks a programmed bank or rank timing of the timing table (an observer of the commands in the order the PHY sees them, `o_row_issue` and a register of `o_col_issue`, that also models auto-precharge, power-down and self-refresh), and no row and column command collide in one cycle | `qz_sched` | Bounded, 12 cycles, 1 rank, a fixed scaled timing set, requests to 4 banks on 2 rows | 131 s |
+| A watched request of the read queue (`progress`) or of the write queue (`progress_wq`) gets its column command within the progress bound of the specification with no request served ahead of it, 48 counted cycles from its arrival at this timing set (see Progress of the livelock fix) | `qz_sched` | Bounded, 56 cycles, 1 rank, 2 banks with 2 rows, `T_RCD` 5 above `T_RAS` 2 | 231 s and 177 s |
+| A line is written once for all lines merged into it, write data follows its take by 2 cycles with the last accepted value of the tracked byte, a WR goes to the open row, an unwritten line is found by a lookup and keeps the queue busy, and a slot with an RMW read out keeps its line and gets no second RMW read | `qz_wq` | Bounded, 8 cycles, one free tracked line and byte, lines to 2 columns of 4 banks on 2 rows, clean RMW data, no forward and no isolation | 192 s |
+| Lines of one ID leave in request order, none lost, duplicated or reordered, DECERR lines included | `qz_rob` | Bounded, 12 cycles, 2 subchannels, 4 IDs, one free tracked ID with up to 4 lines out | 47 s |
+| B responses follow AW order, none without an outstanding write or before the last W beat of its write, and a B is held until its handshake | `qz_axi_wr` | Bounded, 10 cycles, 256-bit data, 4 IDs, up to 3 writes out, bursts of 1 to 4 full beats | 18 s |
+| Isolations start in request order, end only while running, take at most one new line per cycle, and drop only the lines that the refusal rule names (any line at a full queue, a line without `uncorr` with one entry free, a host or scrub line in drain), each with its refused output high; the line block is on the running line and low in the release cycle, covers every column command of the engine, one device mark at most is set per isolation, and the hard-fault event and a nonzero `iso_bit` come only in the release cycle of a hard single-bit result | `qz_recovery` | Bounded, 10 cycles, drain low, requests to 8 lines, every bank open, `T_WL` 1, zero read data so that the data path folds away | 24 s |
 
 With the checkers bound, `make test-wq` ended with `4015304 passed, 0
 failed`, `make test-sched` with `22 passed, 0 failed` and `make
@@ -207,10 +213,10 @@ rests on the reorder buffer's proof and the reference model of the top-level
 tests. The refresh debt is checked at the refresh machine, not at the
 scheduler's ports. The recovery properties in drain mode are proved by the
 task `drain` of `dv/formal/qz_recovery.sby` (bounded, 10 cycles, no scrub
-request while the drain is high), which ran once alone and passed in 8 s.
+request while the drain is high), which passed in 36 s in the same run.
 Each request port of that harness carries its own source, as the queues and
-the scrubber drive it, because the engine drops a scrub request in the drain
-by its source field.
+the scrubber drive it, because the engine refuses host and scrub requests in
+the drain by their source field.
 
 ### Progress of the livelock fix
 
