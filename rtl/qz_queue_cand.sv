@@ -5,6 +5,7 @@ module qz_queue_cand
 #(
     parameter  int ENTRIES = 64,
     parameter  bit ROW     = 1'b0,
+    parameter  bit HOT_IDX = 1'b0,
     localparam int IDX_W   = $clog2(ENTRIES)
 ) (
     input  logic                           i_clk,
@@ -91,6 +92,20 @@ module qz_queue_cand
     end
   end
 
+  // Give the index from the one-hot copy where it is read only with a take,
+  // which keeps the encoder of the grant off the path into the index register.
+  // The index is then 0 while no candidate is held.
+  if (HOT_IDX) begin : g_hot_idx
+    always_comb begin
+      o_idx = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (sel_r[e]) o_idx |= IDX_W'(e);
+      end
+    end
+  end else begin : g_reg_idx
+    assign o_idx = idx_r;
+  end
+
   // Withdraw a candidate whose entry or bank changed since its pick. The bank
   // state is looked up with the address held in the candidate, which is the
   // entry's own address while the entry is live; this keeps the per-entry
@@ -117,7 +132,6 @@ module qz_queue_cand
   end
 
   assign o_valid = |(sel_r & i_ready) && i_enable && open_now == open_r && !hit_now && !bcast_touch;
-  assign o_idx = idx_r;
   assign o_addr = addr_r;
   assign o_urgent = |(sel_r & i_urgent);
   assign o_open_at_pick = open_r;
@@ -131,7 +145,7 @@ module qz_queue_cand
 
   a_addr_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      held_r && i_entry_live[idx_r] |-> addr_r == i_entry_addr[idx_r])
+      held_r && i_entry_live[o_idx] |-> addr_r == i_entry_addr[o_idx])
   else $error("candidate address differs from its entry");
 
   if (!ROW) begin : g_bcast_checks
@@ -155,7 +169,7 @@ module qz_queue_cand
 
   a_valid_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid |-> i_ready[idx_r] && i_entry_live[idx_r])
+      o_valid |-> i_ready[o_idx] && i_entry_live[o_idx])
   else $error("candidate offered for an entry that is not ready");
 `endif
 

@@ -139,6 +139,7 @@ module qz_rq
   logic       [      DEPTH-1:0]            row_hit;
   logic       [      DEPTH-1:0]            hit_eff;
   logic       [      DEPTH-1:0]            urgent;
+  logic       [      DEPTH-1:0]            urgent_r;
   logic       [      DEPTH-1:0]            hit_pending;
 
   // Insertion
@@ -227,7 +228,6 @@ module qz_rq
       bank[e]        = {addr_r[e].rank, addr_r[e].bg, addr_r[e].bank};
       bank_open[e]   = i_bank_state[bank[e]].open;
       hit_eff[e]     = row_hit[e] && bank_open[e];
-      urgent[e]      = wait_r[e] > i_sched_cfg.starve_cap;
       hit_pending[e] = pending_r[e] && hit_eff[e];
     end
   end
@@ -290,7 +290,8 @@ module qz_rq
   // Register the DRAM picks and check them again in the next cycle
   qz_queue_cand #(
       .ENTRIES(DEPTH),
-      .ROW    (1'b0)
+      .ROW    (1'b0),
+      .HOT_IDX(1'b1)
   ) u_col_cand (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -319,7 +320,8 @@ module qz_rq
 
   qz_queue_cand #(
       .ENTRIES(DEPTH),
-      .ROW    (1'b1)
+      .ROW    (1'b1),
+      .HOT_IDX(1'b1)
   ) u_row_cand (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -629,6 +631,22 @@ module qz_rq
     end
   end
 
+  // Register each entry's urgency from its next wait count, which keeps the
+  // comparison with the cap off the picks. STARVE_CAP is locked while
+  // CTRL.ENABLE is 1, and a write while it is 0 takes effect one cycle later
+  // than a comparison with the current wait would give.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      urgent_r <= '0;
+    end else begin
+      for (int e = 0; e < DEPTH; e++) begin
+        urgent_r[e] <= wait_nxt[e] > i_sched_cfg.starve_cap;
+      end
+    end
+  end
+
+  assign urgent = urgent_r;
+
   // Address and forward slot are written on insertion
   always_ff @(posedge i_clk) begin
     if (insert) begin
@@ -640,7 +658,12 @@ module qz_rq
   // Count DRAM-bound entries; waiting ones are not DRAM-bound
   logic [QUEUE_CNT_W-1:0] released;
   logic [QUEUE_CNT_W-1:0] pending_base;
+  logic [QUEUE_CNT_W-1:0] pending_up;
+  logic [QUEUE_CNT_W-1:0] pending_down;
+  logic [QUEUE_CNT_W-1:0] pending_nxt_count;
   logic                   dec_reread;
+  logic                   step_up;
+  logic                   step_down;
 
   always_comb begin
     released = '0;
@@ -649,19 +672,40 @@ module qz_rq
     end
   end
 
-  // Add the verdict last, as a select between two sums, because it arrives
-  // late; a retry and a read at once exclude each other
-  assign pending_base = dram_pending_r + QUEUE_CNT_W'(insert && !i_lookup_hit) + released
-      - QUEUE_CNT_W'(i_rd_col_take);
-  assign dec_reread = dec_retry || dec_again;
+  // Sum the early terms apart from the verdict and the take
+  assign pending_base = dram_pending_r + QUEUE_CNT_W'(insert && !i_lookup_hit) + released;
+  assign dec_reread   = dec_retry || dec_again;
+
+  // Step the sum by one either way
+  always_comb begin
+    logic carry_up;
+    logic borrow;
+    carry_up = 1'b1;
+    borrow   = 1'b1;
+    for (int i = 0; i < QUEUE_CNT_W; i++) begin
+      pending_up[i]   = pending_base[i] ^ carry_up;
+      pending_down[i] = pending_base[i] ^ borrow;
+      carry_up        = carry_up && pending_base[i];
+      borrow          = borrow && !pending_base[i];
+    end
+  end
+
+  // Select the count by the verdict and the take last, because both arrive
+  // late. The steps are bit logic and the select is an AND-OR, which leaves
+  // synthesis no adder to share under the select with both signals inside it.
+  assign step_up = dec_reread && !i_rd_col_take;
+  assign step_down = !dec_reread && i_rd_col_take;
+  assign pending_nxt_count = {QUEUE_CNT_W{step_up}} & pending_up
+      | {QUEUE_CNT_W{step_down}} & pending_down
+      | {QUEUE_CNT_W{!step_up && !step_down}} & pending_base;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dram_pending_r <= '0;
       starved_r      <= 1'b0;
     end else begin
-      dram_pending_r <= dec_reread ? pending_base + 1'b1 : pending_base;
-      starved_r <= |(pending_r & urgent);
+      dram_pending_r <= pending_nxt_count;
+      starved_r      <= |(pending_r & urgent);
     end
   end
 
