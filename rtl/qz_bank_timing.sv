@@ -307,10 +307,22 @@ module qz_bank_timing
     assign act_prev = act_here;
     assign refsb_prev = row_rank && (i_row_issue.cmd == ROW_REFSB) &&
         (i_row_issue.bank == BANK_FIELD);
-    assign col_prev = col_prev_r.valid && (col_prev_r.rank == RANK_FIELD) &&
-        (col_prev_r.bg == BG_FIELD) && (col_prev_r.bank == BANK_FIELD);
-    assign rd_prev = col_prev && (col_prev_r.cmd == COL_RD);
-    assign ap_prev = col_prev && col_prev_r.ap;
+    // Register this bank's decode of the column command, so the precharge
+    // checks of the next cycle start at a flop of their own instead of at a
+    // decode that fans out to every bank
+    logic col_prev_hit_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        col_prev_hit_r <= 1'b0;
+      end else begin
+        col_prev_hit_r <= col_here;
+      end
+    end
+
+    assign col_prev = col_prev_hit_r;
+    assign rd_prev  = col_prev && (col_prev_r.cmd == COL_RD);
+    assign ap_prev  = col_prev && col_prev_r.ap;
 
     // Place the implicit precharge of last cycle's auto-precharge
     // The tRAS count of last cycle is in its register, since no ACT can reach
