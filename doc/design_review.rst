@@ -521,7 +521,10 @@ taken out again says so.
        of another line releases the aliased data with OKAY.
      - high
      - The verified bit is cleared when an entry starts to wait and is set only
-       by the isolation of its own line during that wait.
+       by the isolation of its own line during that wait. Since row X3 a
+       verified read's uncorrectable pair returns poison at once, so the case
+       now ends there, and a later read of the line gets the isolation that
+       marks the device.
      - Top-level test ``verified_rewait``, and the assertion in both queues
        that a correction is released only after an isolation of its line ended
        within its wait.

@@ -50,13 +50,68 @@ std::string list(const std::vector<int>& values) {
   return text.empty() ? "none" : text;
 }
 
+size_t count_at(const tb::Tb& tb, const qz::DramAddr& dram, int type) {
+  return static_cast<size_t>(std::count_if(tb.log_records.begin(), tb.log_records.end(), [&](const tb::LogRecord& record) {
+    return record.type == type && record.at(dram);
+  }));
+}
+
+// Counters of one rank and its subchannel
+struct Counters {
+  uint32_t corrected = 0;
+  uint32_t uncorrectable = 0;
+  uint32_t isolations = 0;
+};
+
+Counters read_counters(tb::Tb& tb, const qz::DramAddr& dram) {
+  Counters counters;
+  const uint32_t index = 2 * dram.subch + dram.rank;
+  counters.corrected = tb.reg_read(tb::reg::kCeCountBase + 4 * index);
+  counters.uncorrectable = tb.reg_read(tb::reg::kUeCountBase + 4 * index);
+  counters.isolations = tb.reg_read(tb::reg::iso_count(dram.subch));
+  return counters;
+}
+
+// Compare counter growth with the specification's figures, skipping a negative one
+void check_growth(tb::Tb& tb, const qz::DramAddr& dram, const Counters& before, int corrected, int uncorrectable,
+                  int isolations, int hard) {
+  const Counters now = read_counters(tb, dram);
+  const uint32_t grown_all = ((now.isolations & 0xffff) - (before.isolations & 0xffff)) & 0xffff;
+  const uint32_t grown_hard = ((now.isolations >> 16) - (before.isolations >> 16)) & 0xffff;
+  tb.progress("CE_COUNT +%u, UE_COUNT +%u, ISO_COUNT 0x%08x (+%u isolations, +%u hard faults)",
+              now.corrected - before.corrected, now.uncorrectable - before.uncorrectable, now.isolations, grown_all,
+              grown_hard);
+  if (corrected >= 0)
+    tb.check(now.corrected - before.corrected == static_cast<uint32_t>(corrected), "CE_COUNT grew by %u, expected %d",
+             now.corrected - before.corrected, corrected);
+  if (uncorrectable >= 0)
+    tb.check(now.uncorrectable - before.uncorrectable == static_cast<uint32_t>(uncorrectable),
+             "UE_COUNT grew by %u, expected %d", now.uncorrectable - before.uncorrectable, uncorrectable);
+  tb.check(grown_all == static_cast<uint32_t>(isolations) && grown_hard == static_cast<uint32_t>(hard),
+           "ISO_COUNT went from 0x%08x to 0x%08x, expected %d more isolations and %d more hard faults",
+           before.isolations, now.isolations, isolations, hard);
+}
+
+// Wait for the traffic and every running or queued isolation, then pop the log
+bool settle(tb::Tb& tb) {
+  if (!tb.drain(60000) || !tb.wait_idle_status()) return false;
+  if (!tb.wait_for([&] { return (tb.reg_read(tb::reg::kStatus) & tb::reg::kStatusIsolating) == 0; }, 20000,
+                   "STATUS.ISOLATING to clear"))
+    return false;
+  tb.run(200);
+  tb.collect_log();
+  return true;
+}
+
 }  // namespace
 
-// One read of a line is released verified by the line's isolation, its re-read
-// meets an uncorrectable pair while another line's isolation runs, and then a
-// stuck device aliases the line to a single-bit correction. The end of the
-// other isolation must not release that correction, and the line's own
-// isolation marks the device and stores the line poisoned.
+// One read of a line is released verified by the line's isolation, and its
+// re-read meets an uncorrectable pair while another line's isolation runs.
+// A verified read whose pair is uncorrectable returns poison and requests
+// nothing, so the line keeps its one transient isolation and no mark. The
+// pair is then replaced by stuck cells that alias to a single-bit correction.
+// A later read of the line is corrected, and its isolation marks the stuck
+// device and stores the line poisoned.
 TB_TEST(verified_rewait) {
   if (!tb.start()) return;
   tb.mirror_faults = false;
@@ -81,6 +136,7 @@ TB_TEST(verified_rewait) {
   tb.wait_idle_status();
   tb.collect_log();
   tb.log_records.clear();
+  const Counters at_start = read_counters(tb, dram);
 
   // Stuck cells of two devices in beat 4, each against the stored bit
   const bool pair_low = (data[4 * 4 + 0] & 0x01) == 0;
@@ -97,6 +153,7 @@ TB_TEST(verified_rewait) {
   uint64_t swap_cycle = qz::kNever;
   uint64_t next_writeback = qz::kNever;
   uint64_t first_rd_after_swap = qz::kNever;
+  uint64_t answer_cycle = qz::kNever;
   bool answered_at_swap = false;
   tb.on_tick = [&] {
     const int rds_before = own.rds;
@@ -118,6 +175,7 @@ TB_TEST(verified_rewait) {
     }
     if (swap_cycle != qz::kNever && swap_cycle != tb.cycle && first_rd_after_swap == qz::kNever && own.rds > rds_before)
       first_rd_after_swap = tb.cycle;
+    if (read && read->done && answer_cycle == qz::kNever) answer_cycle = tb.cycle;
   };
 
   // Flip a bit of each line, then read the other line while the first isolation runs
@@ -141,54 +199,90 @@ TB_TEST(verified_rewait) {
     tb.check(peek_verdict(tb, line, decoded) == qz::Ecc::Verdict::Corrected && decoded != data,
              "the stuck cells do not alias to a single-bit correction");
   }
-  if (!tb.drain(60000)) return;
-  tb.on_tick = nullptr;
-  tb.run(200);
-  tb.collect_log();
-  watch.failing(subch, rank, device);
-  watch.poll();
+  if (!settle(tb)) return;
 
-  // Report the sequence
-  const std::vector<int> own_results = iso_results(tb, dram);
-  const std::vector<int> next_results = iso_results(tb, other_dram);
+  // Report the sequence up to the pair
+  const int rds_after_pair = own.rds;
   tb.progress("pair set at cycle %llu after %d RDs and 3 WRs of the line, swapped at cycle %llu with the read %s",
               static_cast<unsigned long long>(pair_cycle), rds_at_pair, static_cast<unsigned long long>(swap_cycle),
-              answered_at_swap ? "answered" : "waiting");
-  tb.progress("other line written back at cycle %llu, next RD of the line at cycle %llu, %d RDs of the line in all",
-              static_cast<unsigned long long>(next_writeback), static_cast<unsigned long long>(first_rd_after_swap),
-              own.rds);
-  tb.progress("isolation results: line %s, other line %s, %zu start records, read answered with resp %d",
-              list(own_results).c_str(), list(next_results).c_str(), tb.count_records(tb::reg::kLogIsoStart, subch),
-              read->rresp.empty() ? -1 : read->rresp[0]);
+              answered_at_swap ? "answered" : "not yet answered");
+  tb.progress("read answered at cycle %llu with resp %d, other line written back at cycle %llu, %d RDs of the line",
+              static_cast<unsigned long long>(answer_cycle), read->rresp.empty() ? -1 : read->rresp[0],
+              static_cast<unsigned long long>(next_writeback), rds_after_pair);
+  tb.progress("isolation results: line %s, other line %s, %zu start records",
+              list(iso_results(tb, dram)).c_str(), list(iso_results(tb, other_dram)).c_str(),
+              tb.count_records(tb::reg::kLogIsoStart, subch));
 
-  // The sequence happened
-  tb.check(swap_cycle != qz::kNever && !answered_at_swap, "the re-read did not wait after its uncorrectable pair");
+  // The pair came while the other isolation ran
+  tb.check(swap_cycle != qz::kNever, "the re-read of the line met no uncorrectable pair");
   tb.check(next_writeback != qz::kNever && next_writeback > swap_cycle,
-           "the other line's isolation was not running when the re-read waited");
-  tb.check(first_rd_after_swap != qz::kNever && first_rd_after_swap > next_writeback,
-           "the re-read was not issued again by the end of the other line's isolation");
-  tb.check(own_results.size() == 2 && own_results[0] == tb::reg::kIsoTransient,
-           "line isolation results %s, expected transient then device marked", list(own_results).c_str());
-  tb.check(own_results.size() == 2 && own_results[1] == tb::reg::kIsoDeviceMarked,
-           "line isolation results %s, expected device marked after the aliasing", list(own_results).c_str());
+           "the other line's isolation was not running at the re-read's pair");
+
+  // The verified read returned poison without a wait or a request
+  tb.check(read_poisoned(read), "the verified read of the line did not return poison after its uncorrectable pair");
+  tb.check(first_rd_after_swap == qz::kNever && rds_after_pair == rds_at_pair + 2,
+           "the line was read %d times after the pair was set (first after the pair at cycle %llu), expected only the pair",
+           rds_after_pair - rds_at_pair, static_cast<unsigned long long>(first_rd_after_swap));
+  const std::vector<int> first_results = iso_results(tb, dram);
+  tb.check(count_at(tb, dram, tb::reg::kLogIsoStart) == 1 && first_results.size() == 1 &&
+               first_results[0] == tb::reg::kIsoTransient,
+           "%zu isolation starts and results %s for the line, expected one transient isolation",
+           count_at(tb, dram, tb::reg::kLogIsoStart), list(first_results).c_str());
+  const std::vector<int> next_results = iso_results(tb, other_dram);
   tb.check(next_results.size() == 1 && next_results[0] == tb::reg::kIsoTransient,
            "other line isolation results %s, expected one transient", list(next_results).c_str());
-  watch.check_marked(subch, rank);
-  const int stored_records = static_cast<int>(std::count_if(
-      tb.log_records.begin(), tb.log_records.end(),
-      [&](const tb::LogRecord& record) { return record.type == tb::reg::kLogPoisonStored && record.at(dram); }));
-  tb.progress("%d stored-poison records of the line, %u records lost", stored_records, tb.log_lost());
-  tb.check(stored_records == 1 || (stored_records == 0 && tb.log_lost() > 0),
-           "%d stored-poison records for the line, expected 1", stored_records);
-  tb.check(raw_poisoned(tb, line), "the line is not stored as the poison signature");
+  tb.check(tb.log_lost() == 0, "%u log records lost", tb.log_lost());
+  check_growth(tb, dram, at_start, 4, 2, 2, 0);
 
-  // The line stays poisoned and the other line is erasure-decoded
+  // Nothing marked and the line stored clean
+  const uint32_t mark = tb.reg_read(tb::reg::kDevMark);
+  tb.check(tb::Tb::mark_in(mark, subch, rank) < 0, "DEV_MARK 0x%08x marks subchannel %d rank %d after the pair", mark,
+           subch, rank);
+  std::array<uint64_t, qz::kBeatsPerLine> encoded;
+  tb.ref.ecc().encode_line(data, encoded);
+  uint64_t stored[qz::kDdr5BeatsPerBurst];
+  tb.ddr[subch]->read_raw(tb.loc_of(line), stored);
+  bool stored_clean = true;
+  for (int k = 0; k < qz::kBeatsPerLine; ++k) stored_clean = stored_clean && stored[k] == encoded[k];
+  tb.check(stored_clean, "the line is not stored as the clean encoding of its data after the pair");
+  tb.check(count_at(tb, dram, tb::reg::kLogPoisonStored) == 0, "a stored-poison record for the line after the pair");
+  tb.check(read_okay(other_read), "the read of the other line did not return OKAY");
+
+  // Read the line again with the aliasing cells
+  tb.on_tick = nullptr;
+  watch.failing(subch, rank, device);
+  const Counters before_again = read_counters(tb, dram);
+  const size_t first_record = tb.log_records.size();
   const tb::ReadPtr line_again = read_line(tb, 3, line);
+  if (!settle(tb)) return;
+  watch.poll();
+
+  // Its isolation marks the device and stores the line poisoned
+  std::vector<int> again_results;
+  int marked_device = -1;
+  for (size_t n = first_record; n < tb.log_records.size(); ++n) {
+    const tb::LogRecord& record = tb.log_records[n];
+    if (record.type != tb::reg::kLogIsoResult || !record.at(dram)) continue;
+    again_results.push_back(record.result);
+    marked_device = record.device;
+  }
+  tb.progress("isolation results of the line after the swap: %s, device %d", list(again_results).c_str(),
+              marked_device);
+  tb.check(again_results.size() == 1 && again_results[0] == tb::reg::kIsoDeviceMarked && marked_device == device,
+           "line isolation results %s (device %d) after the swap, expected device %d marked",
+           list(again_results).c_str(), marked_device, device);
+  watch.check_marked(subch, rank);
+  const size_t stored_records = count_at(tb, dram, tb::reg::kLogPoisonStored);
+  tb.check(stored_records == 1, "%zu stored-poison records for the line, expected 1", stored_records);
+  tb.check(tb.log_lost() == 0, "%u log records lost", tb.log_lost());
+  tb.check(raw_poisoned(tb, line), "the line is not stored as the poison signature");
+  tb.check(read_poisoned(line_again), "the read of the line with the aliasing cells did not return poison");
+  check_growth(tb, dram, before_again, 2, -1, 1, 0);
+
+  // The other line reads clean in the degraded rank
   const tb::ReadPtr other_again = read_line(tb, 4, other);
   tb.drain();
-  tb.check(read_poisoned(read), "the waiting read of the line did not return poison");
-  tb.check(read_poisoned(line_again), "the read of the line after the mark did not return poison");
-  tb.check(read_okay(other_read) && read_okay(other_again), "a read of the other line did not return OKAY");
+  tb.check(read_okay(other_again), "the read of the other line after the mark did not return OKAY");
   const uint64_t line_beats = 2 * (qz::kLineBytes / tb.build.data_bytes);
   tb.check(tb.axi.poison_seen == line_beats, "%llu poisoned beats, expected the %llu of the line",
            static_cast<unsigned long long>(tb.axi.poison_seen), static_cast<unsigned long long>(line_beats));
