@@ -38,7 +38,7 @@ module tb_qz_wq;
     bit           refused;
     bit           was_waiting;
     bit           verified;
-    hard_bit_t    hard;
+    hard_bit_t    hard = '0;
     int           rewaits;
     int           fwd_pending;
     int           slot;
@@ -651,10 +651,11 @@ module tb_qz_wq;
 
   // Ask for an isolation of the entry's line and wait; a request that finds
   // the register busy is refused at once. Starting a wait clears the
-  // verification of an earlier one.
+  // verification of an earlier one and its hard bit.
   function automatic void ask_isolation(entry_c entry, bit uncorr);
     entry.rmw_wait = 1'b1;
     entry.verified = 1'b0;
+    entry.hard     = '0;
     iso_waits++;
     if (!req_valid) begin
       req_valid      = 1'b1;
