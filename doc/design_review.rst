@@ -1068,9 +1068,15 @@ taken out again says so.
      - The small build, ``qz_sched`` and ``qz_subch`` miss 3.125 ns with ideal
        clocks at the RTL of the V9 to V17 fixes.
      - medium
-     - TIMING_FIX
+     - The reorder buffer links each entry to its successor, the arbiter
+       checks the power-down entry apart from the urgent power commands, the
+       read queue takes its column take and urgency off its late paths, and
+       each bank registers its decode of the last column command. Both
+       builds and ``qz_sched`` meet, and ``qz_subch`` alone misses by 66.0 ps
+       on a path from its write-line input, within the 76.6 ps of the
+       release (listed in the known issues).
      - ``make synth-small``, ``make synth-large``, ``make synth-unit``.
-     - RESULT
+     - Both builds meet
    * - V21
      - ``ISO_COUNT[31:16]`` steps a cycle after the classification, so a read
        during an isolation of a stuck line shows more hard-fault isolations

@@ -272,11 +272,10 @@ top-level test.
 ## Measured results
 
 Each row names the RTL it was measured on. The current RTL is that of
-commit 15b90e0. The rows of `make test`, `make coverage`, `make formal` and
-`make mutants` come from one run of `.ci/run` on a clean clone of commit
-d1b3c7f (the current RTL with its tests) with an empty home folder, which
-passed in 43.0 minutes on an 8-core machine; only documents changed after
-that commit. The synthesis, layout and gate-level rows come from the runs
+commit 2fae633. The rows of `make test`, `make coverage` and `make mutants`
+come from one run of `.ci/run` on a clean clone of commit 76a0620 (the
+current RTL with its tests) with an empty home folder, which CI_RESULT on an
+8-core machine. Only documents changed after that commit. The synthesis, layout and gate-level rows come from the runs
 named in the row.
 
 | Figure | Target | Large build | Small build | Make target |
@@ -295,10 +294,10 @@ named in the row.
 | Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,131), 99.2% of branches (1,292 of 1,303), 92 of 92 cover points | | `make coverage` |
 | Formal proofs | all pass | 10 of 10 jobs passed (one full proof, nine bounded) | | `make formal` |
 | Mutant rows | every row killed, proved equivalent or waived | 60 of 60 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
-| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +163.4 ps, 681,627 cells | -322.1 ps, 288,265 cells (see Known issues) | `make synth-large`, `make synth-small` |
-| Same runs, synthesis estimate with layout effects | 0 ps or more | +79 ps | +42 ps | `make synth-large`, `make synth-small` |
-| Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets but `qz_subch` (-188.2 ps) and `qz_sched` (-43.7 ps, a path from port to port), see Known issues: `qz_rq` +149.4 ps, `qz_wq` +195.0 ps, `qz_recovery` +557.7 ps, `qz_rh` +13.0 ps and `qz_fe` +22.1 ps (release RTL, unchanged), the others as in `syn/README.rst` | | `make synth-unit UNIT=...` (changed units), `make synth-units` (release RTL) |
-| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 16 of 16 units pass: the nine units whose logic changed (ADR, log merge, ECC decoder, scrubber, recovery engine, PHY interface, read queue, scheduler, write queue) at the current RTL, the front end, reorder buffer, AXI units, tracker, ECC encoder and registers at the release RTL, whose files are unchanged but for assertions and unused package types. `qz_subch` at one subchannel and one rank also passes at the current RTL (+391.5 ps setup at WC, +14.2 ps hold at BC, 319,871 cells). Figures in `syn/README.rst` | | `make pnr-unit UNIT=...` (one unit at a time; `make pnr-units` runs them all and was not run as one command) |
+| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +93.5 ps, 715,732 cells | +135.2 ps, 297,822 cells | `make synth-large`, `make synth-small` |
+| Same runs, synthesis estimate with layout effects | 0 ps or more | +15 ps | +39 ps | `make synth-large`, `make synth-small` |
+| Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets but `qz_subch` (-66.0 ps, a path from its write-line input, see Known issues): `qz_sched` +68.8 ps, `qz_rq` +154.2 ps, `qz_wq` +355.5 ps, `qz_recovery` +351.5 ps, `qz_scrub` +1,052.4 ps, `qz_rob` +1,008.5 ps and `qz_fe` +399.6 ps on the RTL of this round (commits in `syn/README.rst`), the others as in `syn/README.rst` | | `make synth-unit UNIT=...` (changed units), `make synth-units` (release RTL) |
+| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 16 of 16 units pass: the seven units whose logic changed this round (read queue, write queue, recovery engine, scrubber, scheduler, reorder buffer, front end) at the RTL of this round, the units whose logic changed in the round before (ADR, log merge, ECC decoder, PHY interface) at commit 15b90e0, and the AXI units, tracker, ECC encoder and registers at the release RTL, whose files are unchanged but for assertions and unused package types. `qz_subch` at one subchannel and one rank also passes at the current RTL (+231.9 ps setup at WC, +9.7 ps hold at BC, 360,236 cells). Figures and commits in `syn/README.rst` | | `make pnr-unit UNIT=...` (one unit at a time; `make pnr-units` runs them all and was not run as one command) |
 | Gate-level runs of the small build's netlist, current RTL | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make gate-test`, `make gate-reset` |
 | Protocol models (not RTL) | all pass | 11 passed, 0 failed | | `make model` |
 
@@ -316,7 +315,7 @@ million cycles.
 
 | Item | Reason |
 |---|---|
-| Timing at 320 MHz with ideal clocks: the small build, `qz_subch` and `qz_sched` alone | At the current RTL (commit 15b90e0) the large build meets 3.125 ns with ideal clocks by 163.4 ps (`make synth-large`), but the small build misses by 322.1 ps (`make synth-small`), on the reorder buffer's paths from its candidate register to itself and to its round-robin mask (`u_fe.u_rob.cand_r`, 58 cells), whose RTL is unchanged since the release, where the small build met by 100.0 ps. Its synthesis estimate with layout effects meets by 42 ps. `qz_subch` alone misses by 188.2 ps (`make synth-unit UNIT=qz_subch`; -76.6 ps at the release), from its drain input to the write queue's RMW candidate (`i_drain` to `u_wq.u_pick.u_rmw_cand.addr_r`, 35 cells), a path that starts at a register of `qz_adr` in the whole design. `qz_sched` alone misses by 43.7 ps on a path from an input port to an output port (`i_scrub_col` to `o_rd_row_take`), which its layout meets. No RTL change was tried for these paths. `syn/README.rst` lists them. |
+| Timing of `qz_subch` alone at 320 MHz with ideal clocks | At the current RTL both builds meet 3.125 ns with ideal clocks (+93.5 ps and +135.2 ps, `make synth-large` and `make synth-small`), and so does every unit alone but `qz_subch`, which misses by 66.0 ps (`make synth-unit UNIT=qz_subch`; -76.6 ps at the release), from its write-line input to the write queue's per-rank counts (`i_wr_line` to `u_wq.u_rank_count.pending_r`, 32 cells), a path that starts at a register of the front end in the whole design and gets two port budgets in a unit alone. Its layout estimate meets by 2 ps. Two rounds of RTL changes this round (the reorder buffer's successor links and the arbiter's split power check, then the read queue's count and urgency and the bank table's registered column decode) brought the small build from -322.1 ps, `qz_sched` from -43.7 ps and `qz_subch` from -188.2 ps. The ideal-clock slack of untouched logic moved by up to 350 ps between runs, as `syn/README.rst` explains. |
 | Neighbor-refresh cost of the large build over two windows | `make perf-rh` on the large build runs at about 2,850 cycles per second and takes about two hours for its two windows. On the release RTL it was stopped after 10,250,000 cycles, one whole window, with no mitigation pair. Both windows of the large build ran on the RTL of commit fc314a8, before the row issue register, with no mitigation pair (0.000%, data bus 77.2% busy). The small build ran both windows on the release RTL. |
 | ADR drain with every sweep pending | The specification lets a drain finish every running or pending overflow sweep. At the reference timing set the reference model's worst-case drain bound is 54,502 cycles with no sweep pending and 95,928,218 cycles (about 300 ms at 320 MHz) with every sweep pending on the large build (44,296 and 42,928,414 cycles on the small build), which can outlast a platform's hold-up time. `make adr-during-sweep`, with one sweep running and one waiting, measured 2,401,503 cycles against its bound of 3,011,953 on the large build. The drain is not shortened. |
 | Data corruption: a pattern left by a reset, then a mark | A reset during step 3 of an isolation leaves pattern A in the line, whose data is then lost and which the specification calls undefined. The pattern reads as uncorrectable under normal decoding, but once a device of the rank is marked, by a later isolation or by saved marks written back after the reset, erasure decoding returns it as data with OKAY (W2, X5). Not mended. |
@@ -324,7 +323,7 @@ million cycles.
 | Lines with stuck cells cost an isolation on every corrected read | No table of known hard faults releases a correction, so every corrected read of a line whose stuck cell differs from its data waits for an isolation (five DRAM reads). Reads of a few such lines can keep three of the four isolation entries full. A refused corrected read is read again at every isolation end and has no bound on its refusals (W5). The last entry is kept for lines read uncorrectable twice, so the line of a dead device gets in, but it competes there on equal terms with other uncorrectable lines, such as lines with stuck cells in two devices, whose isolations store poison and which still read uncorrectable (X3). After a device is marked, the isolations still queued for lines of its rank run and end as skipped (X8). |
 | Drain bound without re-reads | The reference model's drain bound counts one read per RMW read. The verified read after an isolation, the second read of an uncorrectable pair, the reads of a refused request, the up to two further isolations and reads of an RMW read whose verified correction is not released, and the `T_XS` of a request that returns before the ranks are awake are not counted (W6). No test has exceeded the bound. |
 | Refresh between SRX and SRE | A rank that leaves self-refresh in an ADR gap and is drained again gets SRE with no refresh after its SRX. Earlier DDR generations ask for one refresh there. The rule was not checked against the DDR5 standard, and the device model does not check it (W8). |
-| Refused reads in a burst of corrections | A read whose isolation request finds the isolation queue (four entries) full is read again at every isolation end of its subchannel, as the specification says. A burst of more corrected lines than the queue holds therefore still costs about one re-read per refused read and isolation. `iso_queue_full` checks that such reads end with their data, not their count. |
+| Refused reads in a burst of corrections | A corrected read whose isolation request finds three of the four isolation entries used (the last is kept for lines read uncorrectable twice) is read again at every isolation end of its subchannel, as the specification says. A burst of more corrected lines than the queue holds therefore still costs about one re-read per refused read and isolation. `iso_queue_full` checks that such reads end with their data, not their count. |
 | Progress bound in formal | The proof tasks `progress` and `progress_wq` cover the bound for one watched request with none served ahead of it, at a small timing set (48 counted cycles, depth 56). The specification's bound at full queue depths is at least about 2,000 counted cycles at any timing set, beyond a bounded proof, so it is checked in simulation only (`a_bank_progress`), and an inductive proof was not tried. |
 | Reviews after the RTL | The per-rank PHY idle of power-down and the pull-in rule that waits for the rank's own queued requests were reviewed after their RTL (rows P1 to P3), not before it. |
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
