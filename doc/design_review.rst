@@ -955,7 +955,7 @@ taken out again says so.
        last free entry of the isolation queue is kept for such requests
        (row V18).
      - Top-level test ``iso_dead_device_load``.
-     - RESULT
+     - Pass
    * - W5
      - Reads of five lines with stuck cells keep the isolation queue full.
        A refused read is read again at every isolation end and can be
@@ -1032,7 +1032,7 @@ taken out again says so.
        bit (row V19).
      - Top-level tests ``verified_dead_alias`` and
        ``verified_dead_alias_rmw``.
-     - RESULT
+     - Pass
    * - W14
      - The cost of a read of a stuck line, the meaning of the hard-fault
        count and the order of records were not given.
@@ -1050,7 +1050,7 @@ taken out again says so.
        free entry of the isolation queue is kept for requests after an
        uncorrectable pair.
      - Top-level tests ``iso_dead_device_load``, recovery testbench.
-     - RESULT
+     - Pass
    * - V19
      - A transient flip is isolated (result transient) and a device dies as
        the write-back reaches the DRAM, with an error that aliases to one bit
@@ -1063,7 +1063,7 @@ taken out again says so.
        fills the entry poisoned. Row W13 is closed by this fix.
      - Top-level tests ``verified_dead_alias``, ``verified_dead_alias_rmw``
        and ``verified_hard_bit``, write-queue testbench.
-     - RESULT
+     - Pass
    * - V20
      - The small build, ``qz_sched`` and ``qz_subch`` miss 3.125 ns with ideal
        clocks at the RTL of the V9 to V17 fixes.
@@ -1085,7 +1085,7 @@ taken out again says so.
      - Both halves step in the release cycle, with the isolation-result
        record.
      - Top-level test ``iso_count_steps``, recovery testbench.
-     - RESULT
+     - Pass
    * - X1
      - A stuck cell that matches its data is found by an isolation of a flip
        elsewhere in the line, or a WR sets the cell to its stuck value after
@@ -1097,7 +1097,7 @@ taken out again says so.
        on a WR of its line.
      - Recovery and write-queue testbenches, top-level test
        ``verified_hard_bit``.
-     - RESULT
+     - Pass
    * - X2
      - A stuck cell differs from its data and another device fails in the
        same beat with an error whose syndrome equals the stuck bit's column.
@@ -1118,7 +1118,7 @@ taken out again says so.
        lines still compete with a dead device's line on equal terms for the
        last entry, which is listed in the known issues.
      - Top-level test ``verified_rewait``.
-     - RESULT
+     - Pass
    * - X4
      - A line whose corrected data equals the poison signature could wait
        for isolations without end if it counted as a provisional correction.
@@ -1127,7 +1127,7 @@ taken out again says so.
        waits, as the decoder already gives it the verdict poison. The waits
        after verified corrections are capped at two.
      - Top-level tests ``scrub_poison``, ``rmw_poison_record``.
-     - RESULT
+     - Pass
    * - X5
      - A reset in mid-isolation leaves pattern A in a line that the host
        wrote long before, and erasure decoding of a later mark returns the
@@ -1144,7 +1144,7 @@ taken out again says so.
      - The engine refuses host requests in a drain, as it refuses scrub
        requests.
      - Recovery testbench.
-     - RESULT
+     - Pass
    * - X7
      - A host rewrites a line with a stuck cell so that its stuck bit
        alternates, and each verified read is corrected again. The waits of
@@ -1152,7 +1152,7 @@ taken out again says so.
      - medium
      - A verified correction that is not released waits at most twice.
      - Top-level test ``verified_hard_bit``, write-queue testbench.
-     - RESULT
+     - Pass
    * - X8
      - After a device is marked, the isolations still queued for lines of its
        rank block their lines and end as skipped.

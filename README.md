@@ -272,9 +272,9 @@ top-level test.
 ## Measured results
 
 Each row names the RTL it was measured on. The current RTL is that of
-commit 2fae633. The rows of `make test`, `make coverage` and `make mutants`
-come from one run of `.ci/run` on a clean clone of commit 76a0620 (the
-current RTL with its tests) with an empty home folder, which CI_RESULT on an
+commit 2fae633. The rows of `make test`, `make coverage`, `make formal` and
+`make mutants` come from one run of `.ci/run` on a clean clone of commit 76a0620 (the
+current RTL with its tests) with an empty home folder, which passed in 47.8 minutes on an
 8-core machine. Only documents changed after that commit. The synthesis, layout and gate-level rows come from the runs
 named in the row.
 
@@ -290,10 +290,10 @@ named in the row.
 | Neighbor-refresh cost, random traffic at the default threshold | 3% at most | 0.000% (0 refreshes in 25,000 cycles) | 0.000% | `make test` (`perf_rh_cost`) |
 | Neighbor-refresh cost over whole `RH_WINDOW`s (10,240,000 cycles each), random traffic at the default threshold, release RTL | 3% at most | 0.000%, no mitigation pair in 10,250,000 cycles, one whole window (the run was stopped there, see Known issues) | 0.000%, no mitigation pair in two whole windows (20,480,000 cycles), data bus 81.2% busy | `make perf-rh`, `make perf-rh LONG_BUILD=small` (not run on the current RTL) |
 | First 5,000 cycles after enable with writes queued, data-bus efficiency from running | no pull-in while work waits | 67.7%, no pull-in | 80.5%, no pull-in | `make test` (`startup_refresh`) |
-| Top-level test runs | all pass | 196 passed, 0 failed on the simulator's harness and 198 passed, 0 failed on the Verilator harness (both builds); `make test` 406 passed, 0 failed | | `make test` (`test-top`, `test-top-verilator`) |
-| Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,131), 99.2% of branches (1,292 of 1,303), 92 of 92 cover points | | `make coverage` |
+| Top-level test runs | all pass | 206 passed, 0 failed on the simulator's harness and 208 passed, 0 failed on the Verilator harness (both builds); `make test` 426 passed, 0 failed | | `make test` (`test-top`, `test-top-verilator`) |
+| Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,180), 99.2% of branches (1,307 of 1,318), 96 of 96 cover points | | `make coverage` |
 | Formal proofs | all pass | 10 of 10 jobs passed (one full proof, nine bounded) | | `make formal` |
-| Mutant rows | every row killed, proved equivalent or waived | 60 of 60 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
+| Mutant rows | every row killed, proved equivalent or waived | 59 of 59 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
 | Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +93.5 ps, 715,732 cells | +135.2 ps, 297,822 cells | `make synth-large`, `make synth-small` |
 | Same runs, synthesis estimate with layout effects | 0 ps or more | +15 ps | +39 ps | `make synth-large`, `make synth-small` |
 | Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets but `qz_subch` (-66.0 ps, a path from its write-line input, see Known issues): `qz_sched` +68.8 ps, `qz_rq` +154.2 ps, `qz_wq` +355.5 ps, `qz_recovery` +351.5 ps, `qz_scrub` +1,052.4 ps, `qz_rob` +1,008.5 ps and `qz_fe` +399.6 ps on the RTL of this round (commits in `syn/README.rst`), the others as in `syn/README.rst` | | `make synth-unit UNIT=...` (changed units), `make synth-units` (release RTL) |
@@ -328,7 +328,7 @@ million cycles.
 | Reviews after the RTL | The per-rank PHY idle of power-down and the pull-in rule that waits for the rank's own queued requests were reviewed after their RTL (rows P1 to P3), not before it. |
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
 | Repeated logic | The checker of the front-end FIFO keeps a plain queue whose pointer steps repeat those of the FIFO's storage, so that it stays independent of what it checks. The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
-| CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 43.0 minutes of wall time on an 8-core machine at the current tests (lint 59 s, elab 63 s, formal 305 s and mutants 1,677 s in one lane; cover-units 522 s and `make test` 2,050 s, then coverage 7 s, in the other), over the half hour that CI aims at. A 2-core machine would take well over an hour. The run needs about 3 GB of disk. |
+| CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 47.8 minutes of wall time on an 8-core machine at the current tests. Counted from the start of its lane, the checks lane ended `make lint` at 51 s, `make elab` at 54 s, `make formal` at 268 s and `make mutants` at 1,593 s, and the test lane ended `make cover-units` at 514 s, `make test` at 2,855 s and `make coverage` at 2,864 s. This is over the half hour that CI aims at, and a 2-core machine would take well over an hour. The run needs about 3 GB of disk. |
 | Netlists after layout not simulated | The equivalence checker proved the routed netlist of every laid-out unit equal to its RTL (`make pnr-unit`), and the gate-level runs (`make gate-test`, `make gate-reset`) passed on the small build's synthesized netlist of the current RTL. The large build's netlist and the netlists after layout were not simulated, and no DRC or LVS beyond the router's own checks was run. |
 | Layout of the whole design | Every unit that `qz_subch` and `qz_dmc` instantiate with logic of its own was laid out alone, and `qz_subch` at one subchannel and one rank (its queue depths are fixed in the package). `qz_subch` with two ranks and the whole design, each far over 40,000 cells, were not laid out as one block, so the paths between units have no timing after layout. The SDC gives every port of a unit 625 ps, so an output and the input that it feeds may together take 4,880 ps of the 3,125 ps cycle, and no unit's sign-off covers the wire between them. These paths are timed only by synthesis of the whole builds with ideal clocks (`make synth`), and the paths between the subchannel's units by the layout of `qz_subch` at one subchannel and one rank. Every layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN`), because the detailed route pushed paths that were just clear after global route below zero, and the checks still test against 0 ps. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
 | RAM assertions from an unknown start | The assertions of the RAM wrappers and models have no reset condition, so in a four-state run from X they fire in the first reset cycle. `make gate-reset` turns the design's assertions off until reset ends. |
