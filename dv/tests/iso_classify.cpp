@@ -69,21 +69,6 @@ void check_data(tb::Tb& tb, const tb::ReadPtr& read, const qz::LineData& data, c
   }
 }
 
-// Stored line equals the normal encoding of data
-void check_stored(tb::Tb& tb, uint64_t line, const qz::LineData& data, const char* what) {
-  std::array<uint64_t, qz::kBeatsPerLine> encoded;
-  tb.ref.ecc().encode_line(data, encoded);
-  uint64_t beats[qz::kDdr5BeatsPerBurst];
-  tb.ddr[tb.subch_of(line)]->read_raw(tb.loc_of(line), beats);
-  for (int k = 0; k < qz::kBeatsPerLine; ++k)
-    if (beats[k] != encoded[k]) {
-      tb.error("line 0x%llx beat %d is stored as 0x%010llx, %s encodes as 0x%010llx",
-               static_cast<unsigned long long>(line), k, static_cast<unsigned long long>(beats[k]), what,
-               static_cast<unsigned long long>(encoded[k]));
-      return;
-    }
-}
-
 // No device mark and no degraded rank
 void check_unmarked(tb::Tb& tb, const char* when) {
   const uint32_t marks = tb.reg_read(tb::reg::kDevMark);

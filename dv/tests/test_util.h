@@ -117,4 +117,56 @@ inline void allow_poison(tb::Tb& tb, const std::vector<uint64_t>& lines) {
   };
 }
 
+// Counters of one rank and its subchannel
+struct Counters {
+  uint32_t corrected = 0;
+  uint32_t uncorrectable = 0;
+  uint32_t isolations = 0;
+};
+
+inline Counters read_counters(tb::Tb& tb, const qz::DramAddr& dram) {
+  Counters counters;
+  const uint32_t index = 2 * dram.subch + dram.rank;
+  counters.corrected = tb.reg_read(tb::reg::kCeCountBase + 4 * index);
+  counters.uncorrectable = tb.reg_read(tb::reg::kUeCountBase + 4 * index);
+  counters.isolations = tb.reg_read(tb::reg::iso_count(dram.subch));
+  return counters;
+}
+
+// Compare counter growth with the specification's figures, skipping a negative one
+inline void check_growth(tb::Tb& tb, const qz::DramAddr& dram, const Counters& before, int corrected, int uncorrectable,
+                         int isolations, int hard) {
+  const Counters now = read_counters(tb, dram);
+  const uint32_t grown_all = ((now.isolations & 0xffff) - (before.isolations & 0xffff)) & 0xffff;
+  const uint32_t grown_hard = ((now.isolations >> 16) - (before.isolations >> 16)) & 0xffff;
+  tb.progress("CE_COUNT +%u, UE_COUNT +%u, ISO_COUNT 0x%08x (+%u isolations, +%u hard faults)",
+              now.corrected - before.corrected, now.uncorrectable - before.uncorrectable, now.isolations, grown_all,
+              grown_hard);
+  if (corrected >= 0)
+    tb.check(now.corrected - before.corrected == static_cast<uint32_t>(corrected), "CE_COUNT grew by %u, expected %d",
+             now.corrected - before.corrected, corrected);
+  if (uncorrectable >= 0)
+    tb.check(now.uncorrectable - before.uncorrectable == static_cast<uint32_t>(uncorrectable),
+             "UE_COUNT grew by %u, expected %d", now.uncorrectable - before.uncorrectable, uncorrectable);
+  tb.check(grown_all == static_cast<uint32_t>(isolations) && grown_hard == static_cast<uint32_t>(hard),
+           "ISO_COUNT went from 0x%08x to 0x%08x, expected %d more isolations and %d more hard faults",
+           before.isolations, now.isolations, isolations, hard);
+}
+
+// Stored line equals the normal encoding of data
+inline void check_stored(tb::Tb& tb, uint64_t line, const qz::LineData& data, const char* what) {
+  std::array<uint64_t, qz::kBeatsPerLine> encoded;
+  tb.ref.ecc().encode_line(data, encoded);
+  uint64_t beats[qz::kDdr5BeatsPerBurst];
+  tb.ddr[tb.subch_of(line)]->read_raw(tb.loc_of(line), beats);
+  for (int k = 0; k < qz::kBeatsPerLine; ++k)
+    if (beats[k] != encoded[k]) {
+      tb.error("line 0x%llx beat %d is stored as 0x%010llx, %s encodes as 0x%010llx",
+               static_cast<unsigned long long>(line), k, static_cast<unsigned long long>(beats[k]), what,
+               static_cast<unsigned long long>(encoded[k]));
+      return;
+    }
+}
+
+
 }  // namespace tests

@@ -56,42 +56,6 @@ size_t count_at(const tb::Tb& tb, const qz::DramAddr& dram, int type) {
   }));
 }
 
-// Counters of one rank and its subchannel
-struct Counters {
-  uint32_t corrected = 0;
-  uint32_t uncorrectable = 0;
-  uint32_t isolations = 0;
-};
-
-Counters read_counters(tb::Tb& tb, const qz::DramAddr& dram) {
-  Counters counters;
-  const uint32_t index = 2 * dram.subch + dram.rank;
-  counters.corrected = tb.reg_read(tb::reg::kCeCountBase + 4 * index);
-  counters.uncorrectable = tb.reg_read(tb::reg::kUeCountBase + 4 * index);
-  counters.isolations = tb.reg_read(tb::reg::iso_count(dram.subch));
-  return counters;
-}
-
-// Compare counter growth with the specification's figures, skipping a negative one
-void check_growth(tb::Tb& tb, const qz::DramAddr& dram, const Counters& before, int corrected, int uncorrectable,
-                  int isolations, int hard) {
-  const Counters now = read_counters(tb, dram);
-  const uint32_t grown_all = ((now.isolations & 0xffff) - (before.isolations & 0xffff)) & 0xffff;
-  const uint32_t grown_hard = ((now.isolations >> 16) - (before.isolations >> 16)) & 0xffff;
-  tb.progress("CE_COUNT +%u, UE_COUNT +%u, ISO_COUNT 0x%08x (+%u isolations, +%u hard faults)",
-              now.corrected - before.corrected, now.uncorrectable - before.uncorrectable, now.isolations, grown_all,
-              grown_hard);
-  if (corrected >= 0)
-    tb.check(now.corrected - before.corrected == static_cast<uint32_t>(corrected), "CE_COUNT grew by %u, expected %d",
-             now.corrected - before.corrected, corrected);
-  if (uncorrectable >= 0)
-    tb.check(now.uncorrectable - before.uncorrectable == static_cast<uint32_t>(uncorrectable),
-             "UE_COUNT grew by %u, expected %d", now.uncorrectable - before.uncorrectable, uncorrectable);
-  tb.check(grown_all == static_cast<uint32_t>(isolations) && grown_hard == static_cast<uint32_t>(hard),
-           "ISO_COUNT went from 0x%08x to 0x%08x, expected %d more isolations and %d more hard faults",
-           before.isolations, now.isolations, isolations, hard);
-}
-
 // Wait for the traffic and every running or queued isolation, then pop the log
 bool settle(tb::Tb& tb) {
   if (!tb.drain(60000) || !tb.wait_idle_status()) return false;
