@@ -477,7 +477,8 @@ module qz_wq
     end
   end
 
-  // Name the line of the taken WR to the read queue, from a flop
+  // Name the line of the taken WR to the read queue and to the stored-poison
+  // record, from a flop
   assign o_wr_issue = '{valid: rdout_valid_r, addr: wr_issue_addr_r};
 
   // Log a write of the poison signature beside its data
@@ -493,11 +494,11 @@ module qz_wq
     if (rdout_valid_r) begin
       log_rec_r      <= '0;
       log_rec_r.kind <= LOG_POISON_SET;
-      log_rec_r.rank <= addr_r[rdout_slot_r].rank;
-      log_rec_r.row  <= addr_r[rdout_slot_r].row;
-      log_rec_r.bg   <= addr_r[rdout_slot_r].bg;
-      log_rec_r.bank <= addr_r[rdout_slot_r].bank;
-      log_rec_r.col  <= addr_r[rdout_slot_r].col;
+      log_rec_r.rank <= wr_issue_addr_r.rank;
+      log_rec_r.row  <= wr_issue_addr_r.row;
+      log_rec_r.bg   <= wr_issue_addr_r.bg;
+      log_rec_r.bank <= wr_issue_addr_r.bank;
+      log_rec_r.col  <= wr_issue_addr_r.col;
     end
   end
 
