@@ -1072,9 +1072,7 @@ taken out again says so.
        checks the power-down entry apart from the urgent power commands, the
        read queue takes its column take and urgency off its late paths, and
        each bank registers its decode of the last column command. Both
-       builds and ``qz_sched`` meet, and ``qz_subch`` alone misses by 66.0 ps
-       on a path from its write-line input, within the 76.6 ps of the
-       release (listed in the known issues).
+       builds, ``qz_sched`` and ``qz_subch`` alone meet.
      - ``make synth-small``, ``make synth-large``, ``make synth-unit``.
      - Both builds meet
    * - V21

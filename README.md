@@ -272,10 +272,15 @@ top-level test.
 ## Measured results
 
 Each row names the RTL it was measured on. The current RTL is that of
-commit 2fae633. The rows of `make test`, `make coverage`, `make formal` and
-`make mutants` come from one run of `.ci/run` on a clean clone of commit 76a0620 (the
-current RTL with its tests) with an empty home folder, which passed in 47.8 minutes on an
-8-core machine. Only documents changed after that commit. The synthesis, layout and gate-level rows come from the runs
+commit bbc4297. The rows of `make test`, `make coverage`, `make formal` and
+`make mutants` come from one run of `.ci/run` on a clean clone of commit
+76a0620 with an empty home folder, which passed in 47.8 minutes on an 8-core
+machine. The RTL of that commit differs from the current one only in the
+write queue, which now takes the line of its stored-poison record from the
+register of the taken WR. At the current commit the whole top-level list ran
+again on the Verilator harness (102 passed on the small build and 106 on the
+large build, 0 failed), `make lint` was clean and `make test-wq` passed, and
+the test helpers that the three recovery tests share moved into one header. The synthesis, layout and gate-level rows come from the runs
 named in the row.
 
 | Figure | Target | Large build | Small build | Make target |
@@ -294,10 +299,10 @@ named in the row.
 | Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,180), 99.2% of branches (1,307 of 1,318), 96 of 96 cover points | | `make coverage` |
 | Formal proofs | all pass | 10 of 10 jobs passed (one full proof, nine bounded) | | `make formal` |
 | Mutant rows | every row killed, proved equivalent or waived | 59 of 59 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
-| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +93.5 ps, 715,732 cells | +135.2 ps, 297,822 cells | `make synth-large`, `make synth-small` |
-| Same runs, synthesis estimate with layout effects | 0 ps or more | +15 ps | +39 ps | `make synth-large`, `make synth-small` |
-| Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets but `qz_subch` (-66.0 ps, a path from its write-line input, see Known issues): `qz_sched` +68.8 ps, `qz_rq` +154.2 ps, `qz_wq` +355.5 ps, `qz_recovery` +351.5 ps, `qz_scrub` +1,052.4 ps, `qz_rob` +1,008.5 ps and `qz_fe` +399.6 ps on the RTL of this round (commits in `syn/README.rst`), the others as in `syn/README.rst` | | `make synth-unit UNIT=...` (changed units), `make synth-units` (release RTL) |
-| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 16 of 16 units pass: the seven units whose logic changed this round (read queue, write queue, recovery engine, scrubber, scheduler, reorder buffer, front end) at the RTL of this round, the units whose logic changed in the round before (ADR, log merge, ECC decoder, PHY interface) at commit 15b90e0, and the AXI units, tracker, ECC encoder and registers at the release RTL, whose files are unchanged but for assertions and unused package types. `qz_subch` at one subchannel and one rank also passes at the current RTL (+231.9 ps setup at WC, +9.7 ps hold at BC, 360,236 cells). Figures and commits in `syn/README.rst` | | `make pnr-unit UNIT=...` (one unit at a time; `make pnr-units` runs them all and was not run as one command) |
+| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +41.3 ps, 706,511 cells | +192.8 ps, 299,260 cells | `make synth-large`, `make synth-small` |
+| Same runs, synthesis estimate with layout effects | 0 ps or more | +8 ps | +13 ps | `make synth-large`, `make synth-small` |
+| Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets: `qz_subch` +23.6 ps, `qz_sched` +68.8 ps, `qz_rq` +154.2 ps, `qz_wq` +312.7 ps, `qz_recovery` +351.5 ps, `qz_scrub` +1,052.4 ps, `qz_rob` +1,008.5 ps and `qz_fe` +399.6 ps on the RTL of this round (commits in `syn/README.rst`), the others as in `syn/README.rst` | | `make synth-unit UNIT=...` (changed units), `make synth-units` (release RTL) |
+| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 16 of 16 units pass: the seven units whose logic changed this round (read queue, write queue, recovery engine, scrubber, scheduler, reorder buffer, front end) at the RTL of this round, the units whose logic changed in the round before (ADR, log merge, ECC decoder, PHY interface) at commit 15b90e0, and the AXI units, tracker, ECC encoder and registers at the release RTL, whose files are unchanged but for assertions and unused package types. `qz_subch` at one subchannel and one rank also passes at the current RTL (+310.2 ps setup at WC, +7.9 ps hold at BC, 340,888 cells). Figures and commits in `syn/README.rst` | | `make pnr-unit UNIT=...` (one unit at a time; `make pnr-units` runs them all and was not run as one command) |
 | Gate-level runs of the small build's netlist, current RTL | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make gate-test`, `make gate-reset` |
 | Protocol models (not RTL) | all pass | 11 passed, 0 failed | | `make model` |
 
@@ -315,7 +320,6 @@ million cycles.
 
 | Item | Reason |
 |---|---|
-| Timing of `qz_subch` alone at 320 MHz with ideal clocks | At the current RTL both builds meet 3.125 ns with ideal clocks (+93.5 ps and +135.2 ps, `make synth-large` and `make synth-small`), and so does every unit alone but `qz_subch`, which misses by 66.0 ps (`make synth-unit UNIT=qz_subch`; -76.6 ps at the release), from its write-line input to the write queue's per-rank counts (`i_wr_line` to `u_wq.u_rank_count.pending_r`, 32 cells), a path that starts at a register of the front end in the whole design and gets two port budgets in a unit alone. Its layout estimate meets by 2 ps. Two rounds of RTL changes this round (the reorder buffer's successor links and the arbiter's split power check, then the read queue's count and urgency and the bank table's registered column decode) brought the small build from -322.1 ps, `qz_sched` from -43.7 ps and `qz_subch` from -188.2 ps. The ideal-clock slack of untouched logic moved by up to 350 ps between runs, as `syn/README.rst` explains. |
 | Neighbor-refresh cost of the large build over two windows | `make perf-rh` on the large build runs at about 2,850 cycles per second and takes about two hours for its two windows. On the release RTL it was stopped after 10,250,000 cycles, one whole window, with no mitigation pair. Both windows of the large build ran on the RTL of commit fc314a8, before the row issue register, with no mitigation pair (0.000%, data bus 77.2% busy). The small build ran both windows on the release RTL. |
 | ADR drain with every sweep pending | The specification lets a drain finish every running or pending overflow sweep. At the reference timing set the reference model's worst-case drain bound is 54,502 cycles with no sweep pending and 95,928,218 cycles (about 300 ms at 320 MHz) with every sweep pending on the large build (44,296 and 42,928,414 cycles on the small build), which can outlast a platform's hold-up time. `make adr-during-sweep`, with one sweep running and one waiting, measured 2,401,503 cycles against its bound of 3,011,953 on the large build. The drain is not shortened. |
 | Data corruption: a pattern left by a reset, then a mark | A reset during step 3 of an isolation leaves pattern A in the line, whose data is then lost and which the specification calls undefined. The pattern reads as uncorrectable under normal decoding, but once a device of the rank is marked, by a later isolation or by saved marks written back after the reset, erasure decoding returns it as data with OKAY (W2, X5). Not mended. |
