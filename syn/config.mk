@@ -1,7 +1,7 @@
-# Layout of one unit on ASAP7
+# Layout of one block on ASAP7
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NAME = $(PNR_TOP)
 export DESIGN_NICKNAME = $(PNR_UNIT)
 
 # Netlist and constraints from synthesis

@@ -42,8 +42,8 @@ SYN_PACKAGES := rtl/qz_pkg.sv rtl/qz_ecc_pkg.sv
 SYN_BUILDS := large small
 
 .PHONY: synth synth-check synth-unit synth-units $(addprefix synth-,$(SYN_BUILDS)) \
-        pnr pnr-check pnr-report pnr-signoff pnr-figures-check pnr-equiv pnr-equiv-selftest \
-        pnr-synth-unit pnr-unit pnr-units
+        pnr pnr-check pnr-synth pnr-flow pnr-report pnr-signoff pnr-figures-check pnr-equiv \
+        pnr-equiv-selftest pnr-unit
 
 synth-check:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
@@ -85,9 +85,27 @@ synth-units:
 	done; \
 	test -z "$$failed" || { echo "synth: not synthesized:$$failed"; exit 1; }
 
-# Layout of one unit from its synthesized netlist, to global route
+# Layouts of make pnr. The large build is far past 40,000 cells, so every
+# unit is laid out alone at its full size, the subchannel alone with the large
+# build's two ranks, and the whole design at the small build's size, which
+# times the paths between the units. The largest go first.
+PNR_UNITS := qz_wq qz_rq qz_fe qz_sched qz_phy_if qz_rob qz_rh qz_recovery qz_regs \
+  qz_axi_wr qz_ecc_dec qz_scrub qz_axi_rd qz_ecc_enc qz_log_merge qz_power qz_adr
+PNR_LAYOUTS := $(TOP)_small qz_subch $(PNR_UNITS)
+
+# Top, sources and parameters of a layout that is not a unit at its defaults.
+# The small build's layout synthesizes into the folder of make synth-small.
+PNR_TOP_$(TOP)_small := $(TOP)
+PNR_SOURCES_$(TOP)_small := -f $(RTL_F)
+PNR_PARAMS_$(TOP)_small := $(patsubst -G%,%,$(PARAMS_small))
+
+# Layout of one of them, by name
 PNR_UNIT ?= qz_wq
 PNR_TARGET ?= grt
+PNR_TOP = $(or $(PNR_TOP_$(PNR_UNIT)),$(PNR_UNIT))
+PNR_SOURCES = $(or $(PNR_SOURCES_$(PNR_UNIT)),$(SYN_PACKAGES) rtl/$(PNR_UNIT).sv -y rtl)
+PNR_PARAMS ?= $(PNR_PARAMS_$(PNR_UNIT))
+PNR_SYN = $(SYN_DIR)/$(PNR_UNIT)
 PNR_DIR = $(SYN_DIR)/pnr_$(PNR_UNIT)
 PNR_RESULTS = results/asap7/$(PNR_UNIT)/base
 
@@ -95,31 +113,42 @@ PNR_RESULTS = results/asap7/$(PNR_UNIT)/base
 PNR_KEEP = $(if $(PNR_REUSE),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc)
 
 pnr-check: synth-check
-	@test -f $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v || \
-	  { echo "pnr: no netlist, run make synth-unit UNIT=$(PNR_UNIT) first"; exit 1; }
+	@test -f $(PNR_SYN)/$(PNR_TOP).v || \
+	  { echo "pnr: no netlist of $(PNR_UNIT), run make pnr-synth UNIT=$(PNR_UNIT) first"; exit 1; }
 
-PNR_VARS = PNR_UNIT=$(PNR_UNIT) PNR_NETLIST=$(abspath $(SYN_DIR)/$(PNR_UNIT)/$(PNR_UNIT).v) \
+PNR_VARS = PNR_UNIT=$(PNR_UNIT) PNR_TOP=$(PNR_TOP) PNR_NETLIST=$(abspath $(PNR_SYN)/$(PNR_TOP).v) \
   PNR_SDC=$(abspath $(SYN_SDC)) RAM_MACROS="$(RAM_MACROS)"
 
-pnr: pnr-check
+# Synthesize a layout's top. PNR_PARAMS gives a unit other parameter values
+# (such as NUM_RANKS=1) for a layout at a reduced size, and should come with
+# another SYN_DIR, so the full-size results stay.
+pnr-synth: synth-check
+	@test -n "$(UNIT)" || { echo "pnr: give UNIT=name"; exit 1; }
+	@test -n "$(PNR_SOURCES_$(UNIT))" || test -f rtl/$(UNIT).sv || { echo "pnr: no rtl/$(UNIT).sv"; exit 1; }
+	$(call syn_one,$(PNR_TOP),$(PNR_SOURCES),$(PNR_PARAMS),$(PNR_SYN))
+
+pnr-synth pnr-unit: PNR_UNIT = $(UNIT)
+
+# Stock layout flow on the synthesized netlist, up to PNR_TARGET
+pnr-flow: pnr-check
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr: $(PNR_UNIT) to $(PNR_TARGET) in $(PNR_DIR)"
 	+$(call PNR_RUN,syn/config.mk,$(PNR_DIR),$(PNR_TARGET)) $(PNR_KEEP) $(PNR_VARS)
 
-# Figures of a routed unit, measured again from its final database
+# Figures of a routed layout, measured again from its final database
 PNR_FIGURES = $(PNR_DIR)/figures.log
 
 pnr-report: pnr-check
 	@test -f $(PNR_DIR)/$(PNR_RESULTS)/6_final.odb || \
-	  { echo "pnr: $(PNR_UNIT) is not routed, run make pnr PNR_UNIT=$(PNR_UNIT) PNR_TARGET=finish"; exit 1; }
+	  { echo "pnr: $(PNR_UNIT) is not routed, run make pnr-flow PNR_UNIT=$(PNR_UNIT) PNR_TARGET=finish"; exit 1; }
 	@rm -f $(PNR_FIGURES)
 	+@$(call PNR_RUN,syn/config.mk,$(PNR_DIR),run) RUN_SCRIPT=$(abspath syn/pnr_report.tcl) \
 	  RUN_LOG_NAME_STEM=7_figures $(PNR_VARS) > $(PNR_FIGURES) 2>&1 || \
 	  { tail -20 $(PNR_FIGURES); echo "pnr: figures of $(PNR_UNIT) failed"; exit 1; }
 	@grep '^pnr: figure ' $(PNR_FIGURES) || { echo "pnr: no figures in $(PNR_FIGURES)"; exit 1; }
 
-# Check the figures of a routed unit: every net routed, no router violation,
-# no negative setup slack at WC and no negative hold slack at BC
+# Check the figures of a routed layout: every net routed, no router violation,
+# no negative setup or hold slack at either corner
 PNR_FIGURE_NAMES := cells area utilization nets unrouted_nets wire_length drc \
   setup_WC hold_WC setup_BC hold_BC
 
@@ -138,54 +167,77 @@ pnr-figures-check:
 	      if (count[name] != 1 || value[name] !~ /^-?[0-9]+(\.[0-9]+)?$$/) { \
 	        print "pnr: " unit ": figure " name " is missing or cannot be read"; bad = 1; continue }; \
 	      printf "pnr: %s: %s %s\n", unit, name, value[name] }; \
-	    if (!bad && value["unrouted_nets"] != 0) { print "pnr: " unit ": " value["unrouted_nets"] " nets are not routed"; bad = 1 }; \
-	    if (!bad && value["drc"] != 0) { print "pnr: " unit ": " value["drc"] " router violations"; bad = 1 }; \
-	    if (!bad && value["setup_WC"] < 0) { print "pnr: " unit ": negative setup slack at WC"; bad = 1 }; \
-	    if (!bad && value["hold_BC"] < 0) { print "pnr: " unit ": negative hold slack at BC"; bad = 1 }; \
+	    if (!bad) { \
+	      if (value["unrouted_nets"] != 0) { print "pnr: " unit ": " value["unrouted_nets"] " nets are not routed"; bad = 1 }; \
+	      if (value["drc"] != 0) { print "pnr: " unit ": " value["drc"] " router violations"; bad = 1 }; \
+	      for (i = 1; i <= n; i++) \
+	        if (list[i] ~ /^(setup|hold)_/ && value[list[i]] < 0) { \
+	          print "pnr: " unit ": negative " list[i] " slack"; bad = 1 } }; \
 	    print "pnr: " unit ": sign-off " (bad ? "failed" : "passed"); \
 	    exit bad }' $(PNR_FIGURES) | tee $(PNR_SIGNOFF); \
 	  exit $${PIPESTATUS[0]}
 
 PNR_SIGNOFF = $(PNR_DIR)/signoff.txt
 
-# Prove the routed netlist of a unit equal to its RTL
+# Prove the routed netlist of a layout equal to its RTL
 PNR_EQUIV_DIR = $(SYN_DIR)/equiv_$(PNR_UNIT)
 
 pnr-equiv: pnr-check
 	@test -f $(PNR_DIR)/$(PNR_RESULTS)/6_final.v || \
-	  { echo "pnr: $(PNR_UNIT) is not routed, run make pnr PNR_UNIT=$(PNR_UNIT) PNR_TARGET=finish"; exit 1; }
-	@$(call EQUIV_RUN,$(PNR_UNIT),$(SYN_DIR)/$(PNR_UNIT),$(PNR_DIR)/$(PNR_RESULTS)/6_final.v,$(PNR_EQUIV_DIR)) \
+	  { echo "pnr: $(PNR_UNIT) is not routed, run make pnr-flow PNR_UNIT=$(PNR_UNIT) PNR_TARGET=finish"; exit 1; }
+	@$(call EQUIV_RUN,$(PNR_TOP),$(PNR_SYN),$(PNR_DIR)/$(PNR_RESULTS)/6_final.v,$(PNR_EQUIV_DIR)) \
 	  | tee $(PNR_DIR)/equiv.txt; exit $${PIPESTATUS[0]}
 
-# Synthesize a unit at other values of its parameters (PNR_PARAMS, such as
-# NUM_RANKS=1), for a layout at a reduced size. Give another SYN_DIR, so the
-# full-size results stay.
-PNR_PARAMS ?=
-
-pnr-synth-unit: synth-check
-	@test -n "$(UNIT)" || { echo "pnr: give UNIT=name"; exit 1; }
-	@test -f rtl/$(UNIT).sv || { echo "pnr: no rtl/$(UNIT).sv"; exit 1; }
-	$(call syn_one,$(UNIT),$(SYN_PACKAGES) rtl/$(UNIT).sv -y rtl,$(PNR_PARAMS),$(SYN_DIR)/$(UNIT))
-
-# One unit from RTL to a checked layout and equivalence proof
+# One layout from RTL to a checked layout and equivalence proof
 pnr-unit:
 	@test -n "$(UNIT)" || { echo "pnr: give UNIT=name"; exit 1; }
-	$(MAKE) --no-print-directory $(if $(PNR_PARAMS),pnr-synth-unit,synth-unit) UNIT=$(UNIT)
-	$(MAKE) --no-print-directory pnr PNR_UNIT=$(UNIT) PNR_TARGET=finish
+	@rm -f $(PNR_SIGNOFF) $(PNR_DIR)/equiv.txt
+	$(MAKE) --no-print-directory pnr-synth UNIT=$(UNIT)
+	$(MAKE) --no-print-directory pnr-flow PNR_UNIT=$(UNIT) PNR_TARGET=finish
 	@status=0; \
 	  $(MAKE) --no-print-directory pnr-signoff PNR_UNIT=$(UNIT) || status=1; \
 	  $(MAKE) --no-print-directory pnr-equiv PNR_UNIT=$(UNIT) || status=1; \
 	  exit $$status
 
-# Units laid out for sign-off, smallest first
-PNR_UNITS := qz_ecc_enc qz_log_merge qz_adr qz_axi_rd qz_scrub qz_ecc_dec qz_axi_wr qz_regs \
-  qz_recovery qz_rh qz_rob qz_phy_if qz_sched qz_fe qz_rq qz_wq
+# Every layout of PNR_LAYOUTS, PNR_JOBS at a time, then the gate-level runs
+# of the small build's netlist. Each layout's output goes to its own log, and
+# a layout that fails or leaves no status counts as a failure. A layout runs
+# as a serial make without keep-going, because the stock flow makes some of
+# its files as side effects of other steps.
+PNR_JOBS ?= 3
+PNR_LOGS = $(SYN_DIR)/pnr_logs
 
-pnr-units:
-	@failed=""; for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit UNIT=$$unit || failed="$$failed $$unit"; \
+pnr: synth-check
+	@rm -rf $(PNR_LOGS)
+	@mkdir -p $(PNR_LOGS)
+	@echo "pnr: $(words $(PNR_LAYOUTS)) layouts, $(PNR_JOBS) at a time, logs in $(PNR_LOGS)"
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-layout-,$(PNR_LAYOUTS)) || true
+	@for run in gate-test gate-reset; do \
+	  echo "pnr: $$run on the small build's netlist"; \
+	  $(MAKE) --no-print-directory $$run > $(PNR_LOGS)/$$run.log 2>&1; \
+	  echo $$? > $(PNR_LOGS)/$$run.status; \
+	  grep -E "^$$run: .*(passed|failed)" $(PNR_LOGS)/$$run.log; \
+	done
+	@failed=""; \
+	for layout in $(PNR_LAYOUTS); do \
+	  dir=$(SYN_DIR)/pnr_$$layout; \
+	  tail -n 1 $$dir/signoff.txt 2>/dev/null || echo "pnr: $$layout: no sign-off"; \
+	  tail -n 1 $$dir/equiv.txt 2>/dev/null || echo "equiv: $$layout: no proof"; \
+	  test "$$(cat $(PNR_LOGS)/$$layout.status 2>/dev/null)" = 0 || failed="$$failed $$layout"; \
 	done; \
-	test -z "$$failed" || { echo "pnr: failed:$$failed"; exit 1; }
+	for run in gate-test gate-reset; do \
+	  test "$$(cat $(PNR_LOGS)/$$run.status 2>/dev/null)" = 0 || failed="$$failed $$run"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	echo "pnr: $(words $(PNR_LAYOUTS)) layouts and both gate-level runs passed"
+
+$(addprefix pnr-layout-,$(PNR_LAYOUTS)): pnr-layout-%:
+	@echo "pnr: $* started"
+	@start=$$(date +%s); status=0; \
+	  $(MAKE) --no-print-directory -j1 -S pnr-unit UNIT=$* > $(PNR_LOGS)/$*.log 2>&1 || status=$$?; \
+	  echo $$status > $(PNR_LOGS)/$*.status; \
+	  echo "pnr: $* $$([ $$status = 0 ] && echo passed || echo failed) after $$(( $$(date +%s) - start )) s"; \
+	  exit $$status
 
 # Show that the equivalence check can fail: turn the first AND2 cell of the
 # routed netlist into an OR2 and expect a difference, not a pass or no answer
@@ -193,7 +245,7 @@ PNR_MUTANT_DIR = $(SYN_DIR)/equiv_mutant_$(PNR_UNIT)
 
 pnr-equiv-selftest: pnr-check
 	@test -f $(PNR_DIR)/$(PNR_RESULTS)/6_final.v || \
-	  { echo "pnr: $(PNR_UNIT) is not routed, run make pnr PNR_UNIT=$(PNR_UNIT) PNR_TARGET=finish"; exit 1; }
+	  { echo "pnr: $(PNR_UNIT) is not routed, run make pnr-flow PNR_UNIT=$(PNR_UNIT) PNR_TARGET=finish"; exit 1; }
 	@mkdir -p $(PNR_MUTANT_DIR)
 	@line=$$(grep -n -m1 '^ *AND2x[0-9]*_ASAP7_75t_R ' $(PNR_DIR)/$(PNR_RESULTS)/6_final.v | cut -d: -f1); \
 	  test -n "$$line" || { echo "pnr: no AND2 cell in the netlist of $(PNR_UNIT)"; exit 1; }; \
@@ -201,7 +253,7 @@ pnr-equiv-selftest: pnr-check
 	    > $(PNR_MUTANT_DIR)/net.v; \
 	  echo "pnr: $(PNR_UNIT): line $$line of the routed netlist made an OR2"; \
 	  status=0; \
-	  $(call EQUIV_RUN,$(PNR_UNIT),$(SYN_DIR)/$(PNR_UNIT),$(PNR_MUTANT_DIR)/net.v,$(PNR_MUTANT_DIR)/work) \
+	  $(call EQUIV_RUN,$(PNR_TOP),$(PNR_SYN),$(PNR_MUTANT_DIR)/net.v,$(PNR_MUTANT_DIR)/work) \
 	    > $(PNR_MUTANT_DIR)/equiv.txt 2>&1 || status=$$?; \
 	  tail -n 1 $(PNR_MUTANT_DIR)/equiv.txt; \
 	  test $$status = 1 || { echo "pnr: $(PNR_UNIT): the changed netlist gave exit $$status, not a difference"; exit 1; }; \
