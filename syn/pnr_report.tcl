@@ -61,6 +61,9 @@ if {[file exists $drc_file]} {
   figure drc $violations
 }
 
+# Period of the clock that the layout was timed at
+figure clock_period [format %.1f [get_property [get_clocks i_clk] period]]
+
 # Worst slack of each check at each corner
 foreach corner $::env(CORNERS) {
   figure setup_$corner [format %.1f [worst_slack -max -corner $corner]]

@@ -147,10 +147,11 @@ pnr-report: pnr-check
 	  { tail -20 $(PNR_FIGURES); echo "pnr: figures of $(PNR_UNIT) failed"; exit 1; }
 	@grep '^pnr: figure ' $(PNR_FIGURES) || { echo "pnr: no figures in $(PNR_FIGURES)"; exit 1; }
 
-# Check the figures of a routed layout: every net routed, no router violation,
-# no negative setup or hold slack at either corner
-PNR_FIGURE_NAMES := cells area utilization nets unrouted_nets wire_length drc \
+# Check the figures of a routed layout: timed at the clock of the SDC, every
+# net routed, no router violation, no negative setup or hold slack at either corner
+PNR_FIGURE_NAMES := cells area utilization nets unrouted_nets wire_length drc clock_period \
   setup_WC hold_WC setup_BC hold_BC
+PNR_CLOCK_PERIOD := $(shell awk '$$1 == "set" && $$2 == "clock_period" { print $$3 }' $(SYN_SDC))
 
 pnr-signoff: pnr-report
 	@$(MAKE) --no-print-directory pnr-figures-check PNR_UNIT=$(PNR_UNIT)
@@ -158,7 +159,7 @@ pnr-signoff: pnr-report
 # Check the figures already measured, in PNR_FIGURES
 pnr-figures-check:
 	@test -f $(PNR_FIGURES) || { echo "pnr: no figures in $(PNR_FIGURES)"; exit 1; }
-	@awk -v unit=$(PNR_UNIT) -v names="$(PNR_FIGURE_NAMES)" ' \
+	@awk -v unit=$(PNR_UNIT) -v names="$(PNR_FIGURE_NAMES)" -v period="$(PNR_CLOCK_PERIOD)" ' \
 	  /^pnr: figure / { count[$$3]++; value[$$3] = $$4 }; \
 	  END { \
 	    n = split(names, list, " "); bad = 0; \
@@ -167,7 +168,9 @@ pnr-figures-check:
 	      if (count[name] != 1 || value[name] !~ /^-?[0-9]+(\.[0-9]+)?$$/) { \
 	        print "pnr: " unit ": figure " name " is missing or cannot be read"; bad = 1; continue }; \
 	      printf "pnr: %s: %s %s\n", unit, name, value[name] }; \
+	    if (period !~ /^[0-9]+(\.[0-9]+)?$$/) { print "pnr: no clock period in the SDC"; bad = 1 }; \
 	    if (!bad) { \
+	      if (value["clock_period"] != period) { print "pnr: " unit ": timed at " value["clock_period"] " ps, not " period; bad = 1 }; \
 	      if (value["unrouted_nets"] != 0) { print "pnr: " unit ": " value["unrouted_nets"] " nets are not routed"; bad = 1 }; \
 	      if (value["drc"] != 0) { print "pnr: " unit ": " value["drc"] " router violations"; bad = 1 }; \
 	      for (i = 1; i <= n; i++) \
