@@ -52,22 +52,33 @@ figure nets $signal_nets
 figure unrouted_nets $unrouted
 figure wire_length [format %.0f [expr {double($wire_length) / $micron}]]
 
-# Count the router's violations in its final report
+# Count the router's violations in its final report. A report that holds
+# text but no violation line is not understood, so it gives no figure.
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
 if {[file exists $drc_file]} {
   set channel [open $drc_file r]
-  set violations [regexp -all -line {^\s*violation type:} [read $channel]]
+  set report [read $channel]
   close $channel
-  figure drc $violations
+  set violations [regexp -all -line {^\s*violation type:} $report]
+  if {$violations > 0 || [string trim $report] eq ""} {
+    figure drc $violations
+  }
 }
+
+# Count the nets that still break an antenna rule
+figure antenna [check_antennas]
 
 # Period of the clock that the layout was timed at
 figure clock_period [format %.1f [get_property [get_clocks i_clk] period]]
 
-# Worst slack of each check at each corner
+# Worst slack of each check at each corner, rounded down, so that a slack
+# just below zero never prints as zero
+proc slack_figure {slack} {
+  return [format %.1f [expr {floor($slack * 10.0) / 10.0}]]
+}
 foreach corner $::env(CORNERS) {
-  figure setup_$corner [format %.1f [worst_slack -max -corner $corner]]
-  figure hold_$corner [format %.1f [worst_slack -min -corner $corner]]
+  figure setup_$corner [slack_figure [worst_slack -max -corner $corner]]
+  figure hold_$corner [slack_figure [worst_slack -min -corner $corner]]
 }
 
 # Worst setup and hold path of the sign-off corners

@@ -66,11 +66,21 @@ define syn_one
 	@echo "synth: worst paths of $(1) in $(4)/paths.txt"; head -11 $(4)/paths.txt
 endef
 
-# Whole design, both builds
+# Fail on a worst setup slack with ideal clocks that is negative, or that
+# the log does not give: $(call syn_slack_check,LOG,NAME)
+syn_slack_check = awk -v name='$(2)' ' \
+  /^synth: .* worst setup slack / { slack = $$(NF - 1); found++ }; \
+  END { \
+    if (found != 1 || slack !~ /^-?[0-9]+(\.[0-9]+)?$$/) { print "synth: " name ": no worst slack in the log"; exit 1 }; \
+    if (slack ~ /^-/) { print "synth: " name ": worst setup slack " slack " ps, the clock is missed"; exit 1 }; \
+    print "synth: " name ": worst setup slack " slack " ps, the clock is met" }' $(1)
+
+# Whole design, both builds, each timed at the clock of the SDC
 synth: $(addprefix synth-,$(SYN_BUILDS))
 
 $(addprefix synth-,$(SYN_BUILDS)): synth-%: synth-check
 	$(call syn_one,$(TOP),-f $(RTL_F),$(patsubst -G%,%,$(PARAMS_$*)),$(SYN_DIR)/$(TOP)_$*)
+	@$(call syn_slack_check,$(SYN_DIR)/$(TOP)_$*/synth.log,$(TOP) $* build)
 
 # One unit, with its package and the modules that it instantiates
 synth-unit: synth-check
@@ -149,7 +159,7 @@ pnr-report: pnr-check
 
 # Check the figures of a routed layout: timed at the clock of the SDC, every
 # net routed, no router violation, no negative setup or hold slack at either corner
-PNR_FIGURE_NAMES := cells area utilization nets unrouted_nets wire_length drc clock_period \
+PNR_FIGURE_NAMES := cells area utilization nets unrouted_nets wire_length drc antenna clock_period \
   setup_WC hold_WC setup_BC hold_BC
 PNR_CLOCK_PERIOD := $(shell awk '$$1 == "set" && $$2 == "clock_period" { print $$3 }' $(SYN_SDC))
 
@@ -173,6 +183,7 @@ pnr-figures-check:
 	      if (value["clock_period"] != period) { print "pnr: " unit ": timed at " value["clock_period"] " ps, not " period; bad = 1 }; \
 	      if (value["unrouted_nets"] != 0) { print "pnr: " unit ": " value["unrouted_nets"] " nets are not routed"; bad = 1 }; \
 	      if (value["drc"] != 0) { print "pnr: " unit ": " value["drc"] " router violations"; bad = 1 }; \
+	      if (value["antenna"] != 0) { print "pnr: " unit ": " value["antenna"] " nets break an antenna rule"; bad = 1 }; \
 	      for (i = 1; i <= n; i++) \
 	        if (list[i] ~ /^(setup|hold)_/ && value[list[i]] < 0) { \
 	          print "pnr: " unit ": negative " list[i] " slack"; bad = 1 } }; \
@@ -206,7 +217,8 @@ pnr-unit:
 # of the small build's netlist. Each layout's output goes to its own log, and
 # a layout that fails or leaves no status counts as a failure. A layout runs
 # as a serial make without keep-going, because the stock flow makes some of
-# its files as side effects of other steps.
+# its files as side effects of other steps, and with its own parameters from
+# its first stage, whatever the environment holds.
 PNR_JOBS ?= 3
 PNR_LOGS = $(SYN_DIR)/pnr_logs
 
@@ -237,7 +249,8 @@ pnr: synth-check
 $(addprefix pnr-layout-,$(PNR_LAYOUTS)): pnr-layout-%:
 	@echo "pnr: $* started"
 	@start=$$(date +%s); status=0; \
-	  $(MAKE) --no-print-directory -j1 -S pnr-unit UNIT=$* > $(PNR_LOGS)/$*.log 2>&1 || status=$$?; \
+	  $(MAKE) --no-print-directory -j1 -S pnr-unit UNIT=$* PNR_PARAMS='$(PNR_PARAMS_$*)' PNR_REUSE= \
+	    > $(PNR_LOGS)/$*.log 2>&1 || status=$$?; \
 	  echo $$status > $(PNR_LOGS)/$*.status; \
 	  echo "pnr: $* $$([ $$status = 0 ] && echo passed || echo failed) after $$(( $$(date +%s) - start )) s"; \
 	  exit $$status
