@@ -193,13 +193,18 @@ pnr-figures-check:
 
 PNR_SIGNOFF = $(PNR_DIR)/signoff.txt
 
-# Prove the routed netlist of a layout equal to its RTL
+# Prove the routed netlist of a layout equal to its RTL. Proofs take turns
+# on one lock, because the proof of a whole subchannel takes about 12 GB and
+# two of them at once would not fit a 24 GB machine.
 PNR_EQUIV_DIR = $(SYN_DIR)/equiv_$(PNR_UNIT)
+PNR_EQUIV_LOCK = $(SYN_DIR)/equiv.lock
 
 pnr-equiv: pnr-check
 	@test -f $(PNR_DIR)/$(PNR_RESULTS)/6_final.v || \
 	  { echo "pnr: $(PNR_UNIT) is not routed, run make pnr-flow PNR_UNIT=$(PNR_UNIT) PNR_TARGET=finish"; exit 1; }
-	@$(call EQUIV_RUN,$(PNR_TOP),$(PNR_SYN),$(PNR_DIR)/$(PNR_RESULTS)/6_final.v,$(PNR_EQUIV_DIR)) \
+	@command -v flock > /dev/null || { echo "pnr: flock is not on the path"; exit 1; }
+	@flock $(PNR_EQUIV_LOCK) env \
+	  $(call EQUIV_RUN,$(PNR_TOP),$(PNR_SYN),$(PNR_DIR)/$(PNR_RESULTS)/6_final.v,$(PNR_EQUIV_DIR)) \
 	  | tee $(PNR_DIR)/equiv.txt; exit $${PIPESTATUS[0]}
 
 # One layout from RTL to a checked layout and equivalence proof
