@@ -258,7 +258,14 @@ $(addprefix pnr-layout-,$(PNR_LAYOUTS)): pnr-layout-%:
 	    > $(PNR_LOGS)/$*.log 2>&1 || status=$$?; \
 	  echo $$status > $(PNR_LOGS)/$*.status; \
 	  echo "pnr: $* $$([ $$status = 0 ] && echo passed || echo failed) after $$(( $$(date +%s) - start )) s"; \
+	  if [ $$status = 0 ]; then rm -f $(call pnr_stage_files,$*); fi; \
 	  exit $$status
+
+# Databases of the inner stages of a layout. A layout that passes in make pnr
+# keeps only its final results, because the stages of the two largest take
+# about 10 GB each: $(call pnr_stage_files,NAME)
+pnr_stage_files = $(addprefix $(SYN_DIR)/pnr_$(1)/results/asap7/$(1)/base/, \
+  [1-5]_*.odb 6_1_*.odb 6_1_merged.gds route.guide)
 
 # Show that the equivalence check can fail: turn the first AND2 cell of the
 # routed netlist into an OR2 and expect a difference, not a pass or no answer
