@@ -909,10 +909,11 @@ taken out again says so.
        a path between units. Each unit may spend 2,440 ps at either end of
        such a path, so the budgets of the two ends do not add up.
      - medium
-     - None in the design. The documents and the known issues say that the
-       paths between units have no timing after layout.
-     - None
-     - Listed in the known issues
+     - None in the design. The whole design is laid out at the small
+       build's size, which times the paths between its units after layout.
+       At the large build's size they are timed by its synthesis only.
+     - ``make pnr`` (layout ``qz_dmc_small``)
+     - Pass
    * - W1
      - A dead device whose data in a line happens to be 0 and a transient
        flip of another device in that line. Step 2 corrects the flip, the

@@ -142,10 +142,7 @@ on both builds (1,051,009 and 1,080,115 cycles), `make adr-during-sweep`
 passed on both builds, and `rh_table_overflow_long` passed on the small build
 (a whole bank sweep in 1,210,244 cycles, no row missed). `make perf-rh LONG_BUILD=small` ran both windows with no mitigation pair, and
 `make perf-rh` on the large build was stopped after one whole window with
-none. `make formal-long` was not run as a whole. `make synth` and `make pnr-units` run
-synthesis and the layout with its checks and equivalence proofs, and `make
-gate-test` and `make gate-reset` run the small build's netlist in the
-simulator (all outside CI, see `syn/README.rst`). The tools behind each step, and their versions, are
+none. `make formal-long` was not run as a whole. The tools behind each step, and their versions, are
 listed in `tools/README.rst`. The Python package `galois` is installed by
 `make test` into a virtual environment in `build/`.
 
@@ -153,6 +150,32 @@ In CI, one lane runs `make cover-units`, `make test` and then `make
 coverage`, and the other runs `make lint`, `make elab`, `make formal` and
 `make mutants`. Each lane gets half of the cores that `nproc` reports. The log
 of each step is kept in `build/ci`.
+
+## Synthesis and layout
+
+`make synth` synthesizes both builds at the ASAP7 slow corner and fails when
+either misses the 320 MHz clock with ideal clocks. `make pnr` then lays out
+every block with the stock OpenROAD flow from one `config.mk` and one SDC,
+checks each layout (every net routed, no router or antenna violation, no
+negative setup or hold slack at the slow and the fast corner, timed at the
+SDC's clock) and proves each routed netlist equal to its RTL. Both run
+outside CI and need `FLOW_HOME`. The large build is far past 40,000 cells, so
+`make pnr` lays out:
+
+- the whole design at the small build's size (one subchannel, one rank,
+  256-bit AXI), which times the paths between the units;
+- `qz_subch` alone at the large build's two ranks;
+- every unit alone at its full size (17 units, down to `qz_power` and
+  `qz_adr`).
+
+It then runs `make gate-test` (two top-level tests on the small build's
+synthesized netlist) and `make gate-reset` (reset from X, every control
+output known), and fails if any layout, proof or gate-level run fails.
+`PNR_JOBS` layouts run at a time (3 by default, about two cores each). The
+proofs of the two largest take about 12 GB of memory each and take turns,
+and the run needs about 25 GB of free disk. On an 8-core machine `make synth`
+took 314 s and `make pnr` 2,237 s. `syn/README.rst` gives the targets, the
+constraints and the figures.
 
 ## Formal proofs
 
@@ -280,8 +303,10 @@ write queue, which now takes the line of its stored-poison record from the
 register of the taken WR. At the current commit the whole top-level list ran
 again on the Verilator harness (102 passed on the small build and 106 on the
 large build, 0 failed), `make lint` was clean and `make test-wq` passed, and
-the test helpers that the three recovery tests share moved into one header. The synthesis, layout and gate-level rows come from the runs
-named in the row.
+the test helpers that the three recovery tests share moved into one header.
+The synthesis, layout and gate-level rows come from `make synth` and then
+`make pnr` on a clean checkout of commit cd06f88, whose RTL is that of commit
+bbc4297.
 
 | Figure | Target | Large build | Small build | Make target |
 |---|---|---|---|---|
@@ -299,11 +324,11 @@ named in the row.
 | Line and branch coverage of the RTL, cover points | 90%, 90%, every point | 100.0% of lines (2,180), 99.2% of branches (1,307 of 1,318), 96 of 96 cover points | | `make coverage` |
 | Formal proofs | all pass | 10 of 10 jobs passed (one full proof, nine bounded) | | `make formal` |
 | Mutant rows | every row killed, proved equivalent or waived | 59 of 59 CI rows killed; 1 more proved equivalent, 1 waived (M75) | | `make mutants` |
-| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +41.3 ps, 706,511 cells | +192.8 ps, 299,260 cells | `make synth-large`, `make synth-small` |
-| Same runs, synthesis estimate with layout effects | 0 ps or more | +8 ps | +13 ps | `make synth-large`, `make synth-small` |
-| Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets: `qz_subch` +23.6 ps, `qz_sched` +68.8 ps, `qz_rq` +154.2 ps, `qz_wq` +312.7 ps, `qz_recovery` +351.5 ps, `qz_scrub` +1,052.4 ps, `qz_rob` +1,008.5 ps and `qz_fe` +399.6 ps on the RTL of this round (commits in `syn/README.rst`), the others as in `syn/README.rst` | | `make synth-unit UNIT=...` (changed units), `make synth-units` (release RTL) |
-| Units laid out, routed and proved equal to their RTL | every net routed, no DRC, no negative setup slack at WC or hold slack at BC, equivalent | 16 of 16 units pass: the seven units whose logic changed this round (read queue, write queue, recovery engine, scrubber, scheduler, reorder buffer, front end) at the RTL of this round, the units whose logic changed in the round before (ADR, log merge, ECC decoder, PHY interface) at commit 15b90e0, and the AXI units, tracker, ECC encoder and registers at the release RTL, whose files are unchanged but for assertions and unused package types. `qz_subch` at one subchannel and one rank also passes at the current RTL (+310.2 ps setup at WC, +7.9 ps hold at BC, 340,888 cells). Figures and commits in `syn/README.rst` | | `make pnr-unit UNIT=...` (one unit at a time; `make pnr-units` runs them all and was not run as one command) |
-| Gate-level runs of the small build's netlist, current RTL | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make gate-test`, `make gate-reset` |
+| Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +41.3 ps, 706,511 cells | +192.8 ps, 299,260 cells | `make synth` (314 s) |
+| Same runs, synthesis estimate with layout effects | 0 ps or more | +8 ps | +13 ps | `make synth` |
+| Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets, the least `qz_rh` by 13.0 ps and `qz_subch` by 23.6 ps (table in `syn/README.rst`) | | `make pnr` |
+| Layouts, routed and proved equal to their RTL | every net routed, no router DRC or antenna violation, no negative setup or hold slack at WC or BC, equivalent | 19 of 19 pass: the whole design at the small build's size (+453.4 ps setup at WC, +9.9 ps hold at BC, 363,427 cells), `qz_subch` at two ranks (+240.6 ps, +15.5 ps, 451,675 cells) and 17 units alone, the least setup margin `qz_wq`'s +321.3 ps at WC (table in `syn/README.rst`) | | `make pnr` (2,237 s) |
+| Gate-level runs of the small build's netlist | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make pnr` (`make gate-test`, `make gate-reset`) |
 | Protocol models (not RTL) | all pass | 11 passed, 0 failed | | `make model` |
 
 The performance tests use the reference timing set (the reset values of the
@@ -333,6 +358,6 @@ million cycles.
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
 | Repeated logic | The checker of the front-end FIFO keeps a plain queue whose pointer steps repeat those of the FIFO's storage, so that it stays independent of what it checks. The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
 | CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 47.8 minutes of wall time on an 8-core machine at the current tests. Counted from the start of its lane, the checks lane ended `make lint` at 51 s, `make elab` at 54 s, `make formal` at 268 s and `make mutants` at 1,593 s, and the test lane ended `make cover-units` at 514 s, `make test` at 2,855 s and `make coverage` at 2,864 s. This is over the half hour that CI aims at, and a 2-core machine would take well over an hour. The run needs about 3 GB of disk. |
-| Netlists after layout not simulated | The equivalence checker proved the routed netlist of every laid-out unit equal to its RTL (`make pnr-unit`), and the gate-level runs (`make gate-test`, `make gate-reset`) passed on the small build's synthesized netlist of the current RTL. The large build's netlist and the netlists after layout were not simulated, and no DRC or LVS beyond the router's own checks was run. |
-| Layout of the whole design | Every unit that `qz_subch` and `qz_dmc` instantiate with logic of its own was laid out alone, and `qz_subch` at one subchannel and one rank (its queue depths are fixed in the package). `qz_subch` with two ranks and the whole design, each far over 40,000 cells, were not laid out as one block, so the paths between units have no timing after layout. The SDC gives every port of a unit 625 ps, so an output and the input that it feeds may together take 4,880 ps of the 3,125 ps cycle, and no unit's sign-off covers the wire between them. These paths are timed only by synthesis of the whole builds with ideal clocks (`make synth`), and the paths between the subchannel's units by the layout of `qz_subch` at one subchannel and one rank. Every layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN`), because the detailed route pushed paths that were just clear after global route below zero, and the checks still test against 0 ps. Hold buffers make up a large share of some units' cells, because every input has a minimum delay of 20 ps in the SDC while a unit's clock tree reaches its registers about 100 ps after its ports. |
+| Netlists after layout not simulated | The equivalence checker proved the routed netlist of every layout equal to its RTL, and the gate-level runs passed on the small build's synthesized netlist (`make pnr`). The large build's netlist and the netlists after layout were not simulated, and no DRC or LVS beyond the router's own checks was run. |
+| Layout of the large build as one block | The requirements allow a block past 40,000 cells to be laid out at reduced sizes or unit by unit. `make pnr` lays out the whole design at the small build's size, `qz_subch` at the large build's two ranks and every unit alone at full size. The large build (706,511 cells in synthesis) was not laid out as one block, so the paths between its two subchannels, and between the front end and the subchannels at 512 bits, are timed only by `make synth-large` with ideal clocks. The equivalence proofs of the two largest layouts (363,427 and 451,675 cells) took about 12 GB each, so a proof of the large build in one piece was not tried on the 24 GB machine. A unit laid out alone sees a port budget of 625 ps on every port, so its own sign-off does not cover the wires between units. Every layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN`), because the detailed route pushed paths that were just clear after global route below zero, and the checks still test against 0 ps. |
 | RAM assertions from an unknown start | The assertions of the RAM wrappers and models have no reset condition, so in a four-state run from X they fire in the first reset cycle. `make gate-reset` turns the design's assertions off until reset ends. |
