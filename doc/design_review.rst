@@ -913,7 +913,8 @@ taken out again says so.
        build's size, which times the paths between its units after layout.
        At the large build's size they are timed by its synthesis only.
      - ``make pnr`` (layout ``qz_dmc_small``)
-     - Pass
+     - Pass at the small build's size, open at the large build's (Known
+       issues)
    * - W1
      - A dead device whose data in a line happens to be 0 and a transient
        flip of another device in that line. Step 2 corrects the flip, the

@@ -163,10 +163,10 @@ outside CI and need `FLOW_HOME`. The large build is far past 40,000 cells, so
 `make pnr` lays out:
 
 - the whole design at the small build's size (one subchannel, one rank,
-  256-bit AXI), which times the paths between the units;
-- `qz_subch` alone at the large build's two ranks;
+  256-bit AXI), which times the paths between the units
+- `qz_subch` alone at the large build's two ranks
 - every unit alone at its full size (17 units, down to `qz_power` and
-  `qz_adr`).
+  `qz_adr`)
 
 It then runs `make gate-test` (two top-level tests on the small build's
 synthesized netlist) and `make gate-reset` (reset from X, every control
@@ -327,7 +327,7 @@ bbc4297.
 | Synthesis at the ASAP7 slow corner, 3.125 ns, worst setup slack with ideal clocks | 0 ps or more | +41.3 ps, 706,511 cells | +192.8 ps, 299,260 cells | `make synth` (314 s) |
 | Same runs, synthesis estimate with layout effects | 0 ps or more | +8 ps | +13 ps | `make synth` |
 | Units synthesized alone, worst setup slack with ideal clocks | 0 ps or more | every unit meets, the least `qz_rh` by 13.0 ps and `qz_subch` by 23.6 ps (table in `syn/README.rst`) | | `make pnr` |
-| Layouts, routed and proved equal to their RTL | every net routed, no router DRC or antenna violation, no negative setup or hold slack at WC or BC, equivalent | 19 of 19 pass: the whole design at the small build's size (+453.4 ps setup at WC, +9.9 ps hold at BC, 363,427 cells), `qz_subch` at two ranks (+240.6 ps, +15.5 ps, 451,675 cells) and 17 units alone, the least setup margin `qz_wq`'s +321.3 ps at WC (table in `syn/README.rst`) | | `make pnr` (2,237 s) |
+| Layouts, routed and proved equal to their RTL | every net routed, no router DRC or antenna violation, no negative setup or hold slack at WC or BC, equivalent | 19 of 19 pass. The whole design at the small build's size gives +453.4 ps setup at WC and +9.9 ps hold at BC (363,427 cells), and `qz_subch` at two ranks +240.6 ps and +15.5 ps (451,675 cells). Of the 17 units alone, `qz_wq` has the least setup margin, +321.3 ps at WC (table in `syn/README.rst`) | | `make pnr` (2,237 s) |
 | Gate-level runs of the small build's netlist | pass | | `perf_seq_read` and `random_mix` pass, every control output known after reset from X | `make pnr` (`make gate-test`, `make gate-reset`) |
 | Protocol models (not RTL) | all pass | 11 passed, 0 failed | | `make model` |
 
@@ -358,6 +358,6 @@ million cycles.
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
 | Repeated logic | The checker of the front-end FIFO keeps a plain queue whose pointer steps repeat those of the FIFO's storage, so that it stays independent of what it checks. The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
 | CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 47.8 minutes of wall time on an 8-core machine at the current tests. Counted from the start of its lane, the checks lane ended `make lint` at 51 s, `make elab` at 54 s, `make formal` at 268 s and `make mutants` at 1,593 s, and the test lane ended `make cover-units` at 514 s, `make test` at 2,855 s and `make coverage` at 2,864 s. This is over the half hour that CI aims at, and a 2-core machine would take well over an hour. The run needs about 3 GB of disk. |
-| Netlists after layout not simulated | The equivalence checker proved the routed netlist of every layout equal to its RTL, and the gate-level runs passed on the small build's synthesized netlist (`make pnr`). The large build's netlist and the netlists after layout were not simulated, and no DRC or LVS beyond the router's own checks was run. |
-| Layout of the large build as one block | The requirements allow a block past 40,000 cells to be laid out at reduced sizes or unit by unit. `make pnr` lays out the whole design at the small build's size, `qz_subch` at the large build's two ranks and every unit alone at full size. The large build (706,511 cells in synthesis) was not laid out as one block, so the paths between its two subchannels, and between the front end and the subchannels at 512 bits, are timed only by `make synth-large` with ideal clocks. The equivalence proofs of the two largest layouts (363,427 and 451,675 cells) took about 12 GB each, so a proof of the large build in one piece was not tried on the 24 GB machine. A unit laid out alone sees a port budget of 625 ps on every port, so its own sign-off does not cover the wires between units. Every layout repairs hold to a margin of 10 ps (`HOLD_SLACK_MARGIN`), because the detailed route pushed paths that were just clear after global route below zero, and the checks still test against 0 ps. |
+| Netlists after layout not simulated | The equivalence checker proved the routed netlist of every layout equal to its RTL (RAM macros at their pins, and in 8 of the 19 layouts with the x of the RTL free), and the gate-level runs passed on the small build's synthesized netlist (`make pnr`). The large build's netlist and the netlists after layout were not simulated, and no DRC or LVS beyond the router's own checks was run. |
+| Layout of the large build as one block | The sign-off paragraph of the Quezon-DMC requirements allows a block past 40,000 cells to be laid out at reduced sizes or unit by unit. `make pnr` lays out the whole design at the small build's size, `qz_subch` at the large build's two ranks and every unit alone at full size. The large build (706,511 cells in synthesis) was not laid out as one block, so the paths between its two subchannels, and between the front end and the subchannels at 512 bits, are timed only by `make synth-large` with ideal clocks. The equivalence proofs of the two largest layouts (363,427 and 451,675 cells) took about 12 GB each, so a proof of the large build in one piece was not tried on the 24 GB machine. A unit laid out alone sees a port budget of 625 ps on every port, so its own sign-off does not cover the wires between units. |
 | RAM assertions from an unknown start | The assertions of the RAM wrappers and models have no reset condition, so in a four-state run from X they fire in the first reset cycle. `make gate-reset` turns the design's assertions off until reset ends. |
