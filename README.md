@@ -304,7 +304,11 @@ register of the taken WR. At the current commit the whole top-level list ran
 again on the Verilator harness (102 passed on the small build and 106 on the
 large build, 0 failed), `make lint` was clean and `make test-wq` passed, and
 the test helpers that the three recovery tests share moved into one header.
-The synthesis, layout and gate-level rows come from `make synth` and then
+A later run of `.ci/run` on a clean clone of commit cd06f88, with the same RTL
+and tests as the current commit, passed in 30.0 minutes with the same counts
+(`make test` 426 passed, coverage 100.0% of lines and 99.2% of branches with
+96 of 96 cover points, formal 10 of 10, mutants 59 of 59 killed); its
+performance figures were not compared with the rows. The synthesis, layout and gate-level rows come from `make synth` and then
 `make pnr` on a clean checkout of commit cd06f88, whose RTL is that of commit
 bbc4297.
 
@@ -357,7 +361,7 @@ million cycles.
 | Reviews after the RTL | The per-rank PHY idle of power-down and the pull-in rule that waits for the rank's own queued requests were reviewed after their RTL (rows P1 to P3), not before it. |
 | Scheduler testbench and per-rank PHY idle | The scheduler testbench models the PHY as one quiet flag per subchannel and drives it to every rank, so the per-rank PHY idle is tested at the top level only (`power_down_per_rank`). |
 | Repeated logic | The checker of the front-end FIFO keeps a plain queue whose pointer steps repeat those of the FIFO's storage, so that it stays independent of what it checks. The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
-| CI time | A clean run of `.ci/run` (all six steps, in two lanes) took 47.8 minutes of wall time on an 8-core machine at the current tests. Counted from the start of its lane, the checks lane ended `make lint` at 51 s, `make elab` at 54 s, `make formal` at 268 s and `make mutants` at 1,593 s, and the test lane ended `make cover-units` at 514 s, `make test` at 2,855 s and `make coverage` at 2,864 s. This is over the half hour that CI aims at, and a 2-core machine would take well over an hour. The run needs about 3 GB of disk. |
+| CI time | A clean run of `.ci/run` (all six steps, in two lanes) on commit cd06f88 took 30.0 minutes of wall time on an 8-core machine. Counted from the start of its lane, the checks lane ended `make lint` at 36 s, `make elab` at 39 s, `make formal` at 205 s and `make mutants` at 1,151 s, and the test lane ended `make cover-units` at 349 s, `make test` at 1,791 s and `make coverage` at 1,797 s. An earlier run of the same tests on a busier machine took 47.8 minutes. This is at the half hour that CI aims at, and a 2-core machine would take well over an hour. The run needs about 3 GB of disk. |
 | Netlists after layout not simulated | The equivalence checker proved the routed netlist of every layout equal to its RTL (RAM macros at their pins, and in 8 of the 19 layouts with the x of the RTL free), and the gate-level runs passed on the small build's synthesized netlist (`make pnr`). The large build's netlist and the netlists after layout were not simulated, and no DRC or LVS beyond the router's own checks was run. |
 | Layout of the large build as one block | The sign-off paragraph of the Quezon-DMC requirements allows a block past 40,000 cells to be laid out at reduced sizes or unit by unit. `make pnr` lays out the whole design at the small build's size, `qz_subch` at the large build's two ranks and every unit alone at full size. The large build (706,511 cells in synthesis) was not laid out as one block, so the paths between its two subchannels, and between the front end and the subchannels at 512 bits, are timed only by `make synth-large` with ideal clocks. The equivalence proofs of the two largest layouts (363,427 and 451,675 cells) took about 12 GB each, so a proof of the large build in one piece was not tried on the 24 GB machine. A unit laid out alone sees a port budget of 625 ps on every port, so its own sign-off does not cover the wires between units. |
 | RAM assertions from an unknown start | The assertions of the RAM wrappers and models have no reset condition, so in a four-state run from X they fire in the first reset cycle. `make gate-reset` turns the design's assertions off until reset ends. |
