@@ -116,8 +116,12 @@ PNR_TOP = $(or $(PNR_TOP_$(PNR_UNIT)),$(PNR_UNIT))
 PNR_SOURCES = $(or $(PNR_SOURCES_$(PNR_UNIT)),$(SYN_PACKAGES) rtl/$(PNR_UNIT).sv -y rtl)
 PNR_PARAMS ?= $(PNR_PARAMS_$(PNR_UNIT))
 PNR_SYN = $(SYN_DIR)/$(PNR_UNIT)
-PNR_DIR = $(SYN_DIR)/pnr_$(PNR_UNIT)
-PNR_RESULTS = results/asap7/$(PNR_UNIT)/base
+PNR_DIR = $(call pnr_dir,$(PNR_UNIT))
+PNR_RESULTS = $(call pnr_results,$(PNR_UNIT))
+
+# Folder of a layout, and its results folder inside it: $(call pnr_dir,NAME)
+pnr_dir = $(SYN_DIR)/pnr_$(1)
+pnr_results = results/asap7/$(1)/base
 
 # Give PNR_REUSE=1 to go on from the last finished stage with the netlist already copied
 PNR_KEEP = $(if $(PNR_REUSE),-o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc)
@@ -264,7 +268,7 @@ $(addprefix pnr-layout-,$(PNR_LAYOUTS)): pnr-layout-%:
 # Databases of the inner stages of a layout. A layout that passes in make pnr
 # keeps only its final results, because the stages of the two largest take
 # about 10 GB each: $(call pnr_stage_files,NAME)
-pnr_stage_files = $(addprefix $(SYN_DIR)/pnr_$(1)/results/asap7/$(1)/base/, \
+pnr_stage_files = $(addprefix $(call pnr_dir,$(1))/$(call pnr_results,$(1))/, \
   [1-5]_*.odb 6_1_*.odb 6_1_merged.gds route.guide)
 
 # Show that the equivalence check can fail: turn the first AND2 cell of the
