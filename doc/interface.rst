@@ -264,9 +264,10 @@ and neighbor refreshes already requested. ``STATUS.ISOLATING`` and
 ``STATUS.RH_SWEEP`` show the first two, and no bit shows a neighbor refresh.
 Once ``STATUS.IDLE`` reads 1 you can rewrite every timing register but
 ``T_WL`` while these run, with values that the DRAM meets, because their
-later commands are timed by the new values. ``T_WL`` places the write data of
-every WR, and an isolation writes its line back, so rewrite ``T_WL`` only
-after a ``STATUS`` read that shows ``IDLE`` 1 and ``ISOLATING`` 0.
+later commands are timed by the new values. A wait that is running when its
+register is rewritten may end by the old or the new value. ``T_WL`` places
+the write data of every WR, and an isolation writes its line back, so rewrite
+``T_WL`` only after a ``STATUS`` read that shows ``IDLE`` 1 and ``ISOLATING`` 0.
 
 A reset in mid-traffic loses every queued request and every response not yet
 handed over. The DRAM keeps its contents, except that a line whose WR was
