@@ -96,9 +96,10 @@ synth-units:
 	test -z "$$failed" || { echo "synth: not synthesized:$$failed"; exit 1; }
 
 # Layouts of make pnr. The large build is far past 40,000 cells, so every
-# unit is laid out alone at its full size, the subchannel alone with the large
-# build's two ranks, and the whole design at the small build's size, which
-# times the paths between the units. The largest go first.
+# unit is laid out alone at its full size (qz_rob at its default META_W, not
+# the front end's), the subchannel alone with the large build's two ranks, and
+# the whole design at the small build's size, which times the paths between
+# the units. The largest go first.
 PNR_UNITS := qz_wq qz_rq qz_fe qz_sched qz_phy_if qz_rob qz_rh qz_recovery qz_regs \
   qz_axi_wr qz_ecc_dec qz_scrub qz_axi_rd qz_ecc_enc qz_log_merge qz_power qz_adr
 PNR_LAYOUTS := $(TOP)_small qz_subch $(PNR_UNITS)

@@ -166,7 +166,8 @@ outside CI and need `FLOW_HOME`. The large build is far past 40,000 cells, so
   256-bit AXI), which times the paths between the units
 - `qz_subch` alone at the large build's two ranks
 - every unit alone at its full size (17 units, down to `qz_power` and
-  `qz_adr`)
+  `qz_adr`), `qz_rob` at its default 8-bit `META_W` (at the front end's
+  22 bits it is laid out inside `qz_fe` and `qz_dmc_small`)
 
 It then runs `make gate-test` (two top-level tests on the small build's
 synthesized netlist) and `make gate-reset` (reset from X, every control
@@ -363,5 +364,5 @@ million cycles.
 | Repeated logic | The checker of the front-end FIFO keeps a plain queue whose pointer steps repeat those of the FIFO's storage, so that it stays independent of what it checks. The duplicates tool, run over `rtl/` after the shared modules went in, still pairs the handshake assertions of the read and write queues (each unit checks its own ports, so its unit testbench stands alone), the candidate fills of the read queue and the write-queue picks (the column and row candidate types differ), the port lists that `qz_dmc` repeats from the front end, and the address queues of the two AXI channels. |
 | CI time | A clean run of `.ci/run` (all six steps, in two lanes) on commit cd06f88 took 30.0 minutes of wall time on an 8-core machine. Counted from the start of its lane, the checks lane ended `make lint` at 36 s, `make elab` at 39 s, `make formal` at 205 s and `make mutants` at 1,151 s, and the test lane ended `make cover-units` at 349 s, `make test` at 1,791 s and `make coverage` at 1,797 s. An earlier run of the same tests on a busier machine took 47.8 minutes. This is at the half hour that CI aims at, and a 2-core machine would take well over an hour. The run needs about 3 GB of disk. |
 | Netlists after layout not simulated | The equivalence checker proved the routed netlist of every layout equal to its RTL (RAM macros at their pins, and in 8 of the 19 layouts with the x of the RTL free), and the gate-level runs passed on the small build's synthesized netlist (`make pnr`). The large build's netlist and the netlists after layout were not simulated, and no DRC or LVS beyond the router's own checks was run. |
-| Layout of the large build as one block | The sign-off paragraph of the Quezon-DMC requirements allows a block past 40,000 cells to be laid out at reduced sizes or unit by unit. `make pnr` lays out the whole design at the small build's size, `qz_subch` at the large build's two ranks and every unit alone at full size. The large build (706,511 cells in synthesis) was not laid out as one block, so the paths between its two subchannels, and between the front end and the subchannels at 512 bits, are timed only by `make synth-large` with ideal clocks. The equivalence proofs of the two largest layouts (363,427 and 451,675 cells) took about 12 GB each, so a proof of the large build in one piece was not tried on the 24 GB machine. A unit laid out alone sees a port budget of 625 ps on every port, so its own sign-off does not cover the wires between units. |
+| Layout of the large build as one block | The sign-off paragraph of the Quezon-DMC requirements allows a block past 40,000 cells to be laid out at reduced sizes or unit by unit. `make pnr` lays out the whole design at the small build's size, `qz_subch` at the large build's two ranks and every unit alone at full size, `qz_rob` at its default 8-bit `META_W` (at the front end's 22 bits it is laid out inside `qz_fe` and `qz_dmc_small`). The large build (706,511 cells in synthesis) was not laid out as one block, so the paths between its two subchannels, and between the front end and the subchannels at 512 bits, are timed only by `make synth-large` with ideal clocks. The equivalence proofs of the two largest layouts (363,427 and 451,675 cells) took about 12 GB each, so a proof of the large build in one piece was not tried on the 24 GB machine. A unit laid out alone sees a port budget of 625 ps on every port, so its own sign-off does not cover the wires between units. |
 | RAM assertions from an unknown start | The assertions of the RAM wrappers and models have no reset condition, so in a four-state run from X they fire in the first reset cycle. `make gate-reset` turns the design's assertions off until reset ends. |
