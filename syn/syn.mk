@@ -245,7 +245,7 @@ pnr: synth-check
 	done
 	@failed=""; \
 	for layout in $(PNR_LAYOUTS); do \
-	  dir=$(SYN_DIR)/pnr_$$layout; \
+	  dir=$(call pnr_dir,$$layout); \
 	  tail -n 1 $$dir/signoff.txt 2>/dev/null || echo "pnr: $$layout: no sign-off"; \
 	  tail -n 1 $$dir/equiv.txt 2>/dev/null || echo "equiv: $$layout: no proof"; \
 	  test "$$(cat $(PNR_LOGS)/$$layout.status 2>/dev/null)" = 0 || failed="$$failed $$layout"; \
